@@ -1,0 +1,218 @@
+Witney-LPM microarchitecture
+============================
+
+This page is for the people who build and review the RTL. It fixes the units,
+the slot pipeline and the signals between units. What is seen at the ports is
+in the interface specification, and every shared width, opcode and offset is
+defined once in ``rtl/wtn_defs.vh``.
+
+Every module takes the parameters NUM_BANKS, SET_BITS, WAYS, V4_BITS, V6_BITS,
+VRF_BITS, NH_BITS, OVF_DEPTH and REPAIR_DEPTH (full defaults 16, 12, 4, 32,
+128, 10, 20, 128, 4) and includes ``wtn_defs.vh`` after them. Vectors that
+carry one item per bank, way or class are flat, item i at ``[i*W +: W]``.
+
+Slot pipeline
+-------------
+
+Each cycle wtn_top issues one slot: a search or a maintenance operation. The
+slot is issued in cycle 0 (the ``s_search`` handshake or the agent's request
+handshake) and its context is registered into stage 1. Stage n's logic runs in
+cycle n and is registered at its end.
+
+===== ======= ======================================================================
+Cycle Unit    Work
+===== ======= ======================================================================
+0     top     slot choice, context registered; write data encoded in cycle 1
+1     key     per class index field, compacted tag, fixed-tag mask
+2     key     fold and per-bank skew, per-bank set, enables; registered at the macros
+3     bank    RAM access (reads and writes happen at the end of cycle 3);
+      ovf     overflow compare against the stored entries, overflow writes;
+      arb     default-table RAM access; top: flush, pending and enable checks
+4     bank    RAM data out, group mux, registered with the set
+5     cmp     SECDED decode and correction, registered
+6     cmp     slot compare, wide-entry assembly, per-bank best; registered
+7     -       maintenance response and error reports valid (registered S6 output);
+              overflow and default results valid
+7-11  arb     length arbitration, result register; FIFO write at the end of cycle 11
+12    arb     ``m_result_valid`` from the FIFO output register
+===== ======= ======================================================================
+
+Cycle 3 is the linearization point. Everything a search can see (bank rows,
+overflow entries, default table, flush and pending registers, enable) is read
+in its cycle 3, and every maintenance write to any of them takes effect at the
+end of the writing slot's cycle 3. A slot issued later sees the write, one
+issued earlier does not.
+
+Maintenance agents
+------------------
+
+Four agents request maintenance slots, highest priority first: wtn_ecc (init
+sweep, clearing sweep, repair, scrub), wtn_csr (default-table window), wtn_ins
+and wtn_del. Each drives one request port into wtn_top:
+
+============== ===== ========= =================================================
+Signal         Dir   Width     Meaning
+============== ===== ========= =================================================
+X_mq_valid     out   1         an operation is offered
+X_mq_ready     in    1         the operation was issued in this cycle
+X_mq_last      out   1         the operation ends the agent's transaction
+X_mq_data      out   MQ_BITS   the operation, fields at ``MQ_*_LSB``
+============== ===== ========= =================================================
+
+wtn_top grants one agent at a time. An agent that is idle and has the highest
+priority among those with ``mq_valid`` high is granted, and keeps the grant until
+an operation with ``mq_last`` is issued. Between its operations an agent may
+wait for responses, and no other agent is given a slot meanwhile, so the rows
+an agent has read cannot change under it except through searches, which never
+write. The grant is held across idle cycles, so agents must issue their next
+operation promptly and must end every transaction.
+
+The slot choice in cycle 0 is: a search is waiting when ``s_search_valid`` is
+high, the sweep is not running, and the result credit allows one more search.
+A maintenance operation is pending when the granted agent (or, with no grant,
+any agent) has ``mq_valid`` high. The slot goes to maintenance when one is
+pending and either no search is waiting or at least 15 cycles have passed since
+the last maintenance slot. Otherwise a waiting search is accepted.
+
+Request fields (``X_mq_data``):
+
+=============== ================ ============================================
+Field           Width            Used by
+=============== ================ ============================================
+op              4                every operation (``MOP_*``)
+family          1                READ_KEY, OVF_WRITE, DEF_*, PENDING
+vrf             VRF_BITS         READ_KEY, OVF_WRITE, OVF_FLUSH, DEF_*,
+                                 FLUSH, PENDING
+len             8                READ_KEY, OVF_WRITE, PENDING
+addr            ADDR_BITS        READ_KEY, OVF_WRITE, PENDING (left aligned,
+                                 zero beyond the length)
+mask            NUM_BANKS        READ_SETS, WRITE_ROW (one bank)
+sets            NUM_BANKS*SET    READ_SETS per bank; WRITE_ROW and INIT_ROW use
+                                 the written bank's entry (INIT_ROW: bank 0's)
+row             WAYS*72          WRITE_ROW, way w at ``[w*72 +: 72]`` as
+                                 {check[7:0], data[63:0]}
+raw             WAYS             WRITE_ROW: 1 keeps the 72-bit word as given,
+                                 0 re-encodes data[63:0]
+old_valid       WAYS             WRITE_ROW: valid bits of the row as last read,
+                                 for occupancy
+nh              NH_BITS          OVF_WRITE, DEF_WRITE
+evalid          1                OVF_WRITE, DEF_WRITE (entry valid); FLUSH and
+                                 PENDING (register active)
+ovf_idx         OVF_IDX_BITS     OVF_WRITE, OVF_READ
+initdef         1                INIT_ROW: also write both default entries of
+                                 VRF = set
+=============== ================ ============================================
+
+============ ===========================================================================
+Operation    Effect at cycle 3
+============ ===========================================================================
+READ_KEY     reads every bank owned by an enabled class of the family at the set the
+             key gives; the response carries exact-match flags and the overflow
+             store's exact match and free entry
+READ_SETS    reads the masked banks at their sets and both default entries of VRF
+             = bank 0's set (scrub); searches never use it
+WRITE_ROW    writes one row of one bank; occupancy moves by popcount(new valid bits)
+             minus popcount(old_valid) for the owning class
+INIT_ROW     writes an empty encoded row at the set in every bank; with initdef also
+             empty default entries; set 0 zeroes the occupancy counters and
+             clears the known-poison list
+OVF_WRITE    writes overflow entry ovf_idx
+OVF_READ     reads overflow entry ovf_idx into the response
+OVF_CLEAR    empties the overflow store
+OVF_FLUSH    empties every overflow entry of vrf
+DEF_READ     reads the default entry (family, vrf)
+DEF_WRITE    writes the default entry (family, vrf) with {evalid, nh}
+FLUSH        flush register := {evalid, vrf}
+PENDING      pending register := {evalid, family, vrf, len, addr}
+NOP          nothing (a transaction may end with it)
+============ ===========================================================================
+
+The response is broadcast in cycle 7 after the operation's issue:
+``mrsp_valid``, ``mrsp_agent`` (AGENT_BITS), ``mrsp_op`` and ``mrsp_data``
+(MR_BITS, fields at ``MR_*``). Only reads carry meaningful data. Per bank and
+way it gives the data (corrected where correctable, as stored otherwise), the
+stored check bits, the error class and the exact-match flag. The flag is set on
+the first way of an entry that is valid, of the bank's class width, and equal
+to the request in family, VRF, stored length and the whole tag.
+
+An agent tells wtn_cmd a command is done no earlier than four cycles after its
+last operation was issued, so every write has passed cycle 3.
+
+Pending and flush registers
+---------------------------
+
+The flush register (active, VRF) makes every search of that VRF a miss. The
+pending register (active, family, VRF, length, prefix) hides the copies of a
+multi-copy insert until all are placed: a search of that family and VRF whose
+address lies in the pending prefix ignores every slot match of exactly the
+pending length. Two routes of one length that cover one address are the same
+route, so only the pending route's copies are hidden. The insert sets the
+register, writes its copies, and clears it, so the route appears at once. If a
+copy fails, the copies already written are removed while still hidden and the
+route goes to the overflow store unexpanded, or the insert completes FULL.
+This replaces the overflow reservation of the first plan, which refused
+expanded routes with FULL whenever the overflow store was full.
+
+Unit ports
+----------
+
+wtn_key (cycles 1 and 2). Inputs in cycle 1 from the context: ``s1_valid``,
+``s1_search``, ``s1_op``, ``s1_family``, ``s1_vrf``, ``s1_addr``, ``s1_mask``,
+``s1_sets``, ``s1_enabled``; ``class_cfg`` (NUM_CLASSES*CC_BITS) and
+``bank_owner`` (NUM_BANKS*BO_BITS) from wtn_csr. Outputs valid in cycle 3:
+``s3_en`` and ``s3_we`` (NUM_BANKS), ``s3_set`` (NUM_BANKS*SET_BITS) and
+``s3_class_tag`` (FAMILY_CLASSES*TAG_BITS, the compacted tag for each class of
+the slot's family, left aligned). A search while disabled enables no bank.
+
+wtn_skew. Combinational: ``bank``, ``kind``, ``vrf``, ``fixed_tag`` (TAG_BITS,
+left aligned and masked) to ``hash`` (SET_BITS). Used by wtn_key per bank and by
+wtn_ins for the inverse.
+
+wtn_bank (cycles 3 and 4), one per bank: ``en``, ``we``, ``set``, ``wdata``
+(ROW_BITS) in cycle 3; ``rd_valid``, ``rd_set`` and ``rd_row`` registered, valid
+in cycle 5. The RAM is ``u_ram`` of type wtn_ram_sp.
+
+wtn_ram_sp: ``clk``, ``en``, ``we``, ``addr``, ``wdata``, ``rdata``; read data
+in the cycle after the access. Parameters DEPTH and WIDTH. With
+``WTN_ASAP7_MACROS`` defined it tiles fakeram7 macros, otherwise it declares a
+behavioural array ``mem`` that starts from random contents in simulation.
+
+wtn_cmp (cycles 5 and 6). Inputs in cycle 5: ``s5_valid``, ``s5_search``,
+``s5_op``, ``s5_family``, ``s5_vrf``, ``s5_len``, ``s5_class_tag``,
+``s5_hide_valid``, ``s5_hide_len``, ``s5_rows`` (NUM_BANKS*ROW_BITS),
+``s5_read`` (NUM_BANKS), ``s5_sets``, and the configuration buses. Outputs
+valid in cycle 7: ``s7_bank_hit``, ``s7_bank_len``, ``s7_bank_nh`` (best per
+bank, lowest way on a tie), ``s7_error``, the error report (``s7_rpt_valid``,
+``s7_rpt_corr`` and ``s7_rpt_unc`` per bank and way, ``s7_rpt_sets``),
+``s7_corr_count`` and ``s7_unc_count``, and the response rows
+(``s7_mrsp_rows``, ``s7_mrsp_read``).
+
+wtn_ovf. Inputs in cycle 3: ``s3_valid``, ``s3_search``, ``s3_op``,
+``s3_family``, ``s3_vrf``, ``s3_len``, ``s3_addr``, ``s3_nh``, ``s3_evalid``,
+``s3_idx``. Outputs valid in cycle 7: ``s7_hit``, ``s7_len``, ``s7_nh``
+(longest match, lowest entry on a tie), ``s7_exact_hit``, ``s7_exact_idx``,
+``s7_free_hit``, ``s7_free_idx``, ``s7_count`` and the read entry
+(``s7_rd_*``). ``count`` is also given live for OVF_COUNT.
+
+wtn_arb. The default table (one wtn_ram_sp per family, 2^VRF_BITS entries of
+{valid, next hop} and six check bits) is accessed in cycle 3 from ``s3_*``
+context. Inputs in cycle 7: the per-bank bests, ``s7_error``, the overflow
+result and the context (``s7_valid``, ``s7_search``, ``s7_tag``,
+``s7_force_miss``, ``s7_family``). It gives the default-table response fields
+and default error reports in cycle 7, and drives ``m_result_*`` with the
+16-entry FIFO. ``res_push``, ``res_hit`` and ``res_err`` pulse for the counters.
+
+wtn_ecc. Error reports from wtn_cmp and wtn_arb in cycle 7; the maintenance
+response; ``clear_req`` from wtn_csr; ``poison_clr_*`` from wtn_del
+(WRITE_SLOT) and the default window; ``scrub_rate`` and ``fault_pop`` from
+wtn_csr. It is agent 0 and gives ``init_done``, ``sweeping``, the fault queue
+head and counts, and counter strobes.
+
+wtn_cmd. ``s_cmd`` and ``m_cpl``; one command at a time to wtn_ins (INSERT)
+or wtn_del (the rest) through ``ins_*`` or ``del_*`` start and done
+handshakes; ``enabled`` from wtn_csr sampled at each command's start;
+``busy`` to wtn_csr; a completion strobe with its status for the counters.
+
+wtn_csr. ``s_axil``; class, ownership and control outputs; the enable check,
+the clearing request, the default window as agent 1; status, counters, fault
+queue access and ``irq``.

@@ -1,0 +1,533 @@
+Witney-LPM interface specification
+==================================
+
+Witney-LPM looks up the longest matching IPv4 or IPv6 prefix of an address in
+one of 1,024 VRFs. Routes are held in 16 single-port SRAM banks of 4,096 sets by
+four 72-bit slots, a 128-entry overflow store and a default table with one /0
+route per family and VRF. A search is accepted on ``s_search`` and its result
+leaves on ``m_result`` a fixed number of cycles later, in order. Routes are
+inserted, deleted and modified through commands on ``s_cmd``, each answered by
+one completion on ``m_cpl``. Software sets up route classes, reads counters and
+handles memory faults through ``s_axil``.
+
+This page is what a user, a verifier and a driver writer need. It says what is
+seen at the ports and registers, not how the block is built inside. Figures
+that a test checks are given once, here.
+
+Parameters
+----------
+
+Every figure below is written for the full configuration. The reduced
+configuration is used by the proofs and by the reduced lint and test builds.
+
+============== ====== ======= ==========================================
+Parameter      Full   Reduced Meaning
+============== ====== ======= ==========================================
+NUM_BANKS      16     2       SRAM banks, each owned by at most one class
+SET_BITS       12     3       sets per bank are 2^SET_BITS
+WAYS           4      2       72-bit slots per set
+V4_BITS        32     8       IPv4 address width
+V6_BITS        128    8       IPv6 address width, also ADDR_BITS
+VRF_BITS       10     2       VRFs are 2^VRF_BITS
+NH_BITS        20     4       next-hop index width
+OVF_DEPTH      128    4       overflow store entries
+REPAIR_DEPTH   4      2       rows awaiting repair, per bank
+============== ====== ======= ==========================================
+
+With WAYS = 2 the four-way IPv6 entry does not exist, and an IPv6 class above
+/(V6_BITS/2) fails the enable check. The fixed constants are: result latency 12
+cycles, result FIFO 16 entries, fault queue 16 entries, known-poison list 16
+slots, maximum expansion 256 copies, 8 classes (classes 0 to 3 are IPv4, 4 to
+7 are IPv6).
+
+Ports
+-----
+
+There is one clock and one reset. Every output is driven from a register or
+from a register through a small mux, and every input is sampled on the rising
+edge of ``clk``.
+
+================== ===== ================ =========================================
+Signal             Dir   Width            Description
+================== ===== ================ =========================================
+clk                in    1                core clock, 320 MHz
+rst_n              in    1                synchronous reset, active low
+s_search_valid     in    1                search offered
+s_search_ready     out   1                search accepted when both are high
+s_search_vrf       in    VRF_BITS         VRF of the search
+s_search_family    in    1                0 for IPv4, 1 for IPv6
+s_search_addr      in    V6_BITS          address, left aligned (see below)
+s_search_tag       in    16               returned unchanged with the result
+m_result_valid     out   1                result offered
+m_result_ready     in    1                result taken when both are high
+m_result_tag       out   16               tag of the search
+m_result_hit       out   1                a route or the VRF default matched
+m_result_len       out   8                matched prefix length, 0 for a default
+m_result_nh        out   NH_BITS          next-hop index of the matched route
+m_result_error     out   1                a memory error was seen by this search
+s_cmd_tvalid       in    1                command beat offered
+s_cmd_tready       out   1                command beat accepted
+s_cmd_tdata        in    64               command beat
+s_cmd_tlast        in    1                last beat of a command
+m_cpl_tvalid       out   1                completion beat offered
+m_cpl_tready       in    1                completion beat taken
+m_cpl_tdata        out   64               completion beat
+m_cpl_tlast        out   1                last beat of a completion
+s_axil_awvalid     in    1                AXI4-Lite write address
+s_axil_awready     out   1
+s_axil_awaddr      in    12               byte address
+s_axil_awprot      in    3                ignored
+s_axil_wvalid      in    1                AXI4-Lite write data
+s_axil_wready      out   1
+s_axil_wdata       in    32
+s_axil_wstrb       in    4                a write with any strobe low is refused (SLVERR)
+s_axil_bvalid      out   1                AXI4-Lite write response
+s_axil_bready      in    1
+s_axil_bresp       out   2                OKAY, SLVERR or DECERR
+s_axil_arvalid     in    1                AXI4-Lite read address
+s_axil_arready     out   1
+s_axil_araddr      in    12
+s_axil_arprot      in    3                ignored
+s_axil_rvalid      out   1                AXI4-Lite read data
+s_axil_rready      in    1
+s_axil_rdata       out   32
+s_axil_rresp       out   2                OKAY or DECERR
+irq                out   1                level interrupt, see IRQ_STATUS
+================== ===== ================ =========================================
+
+The handshakes follow AXI4-Stream and AXI4-Lite. A valid, once raised, stays
+high with its data stable until the matching ready is seen. ``s_search_ready``
+and ``s_cmd_tready`` may depend on the matching valid in the same cycle.
+s_axil handles one read and one write at a time. The write address and write
+data may arrive in either order or together.
+
+Addresses and prefixes
+~~~~~~~~~~~~~~~~~~~~~~
+
+Prefix bit 0 is the most significant bit of an address, so an IPv4 /24 is made
+of prefix bits 0 to 23. Every address is carried left aligned in a V6_BITS-wide
+field. An IPv6 address fills the field. An IPv4 address sits in the top V4_BITS
+bits (``s_search_addr[127:96]`` in the full configuration) and the remaining
+bits are ignored. Bits of a route's address beyond its length are ignored.
+
+As an example, the IPv4 route 10.1.0.0/16 is given as address 0x0A01_0000 in
+bits 127 to 96, and a search for 10.1.2.3 sets ``s_search_addr[127:96]`` to
+0x0A01_0203.
+
+Searches
+--------
+
+A search is accepted in the cycle in which ``s_search_valid`` and
+``s_search_ready`` are both high. Its result is offered on ``m_result``
+exactly 12 cycles later when ``m_result_ready`` has been high, in the order
+the searches were accepted. With ``m_result_ready`` low the results wait in a
+16-entry FIFO, and ``s_search_ready`` stays low while no FIFO entry is left for
+a new search, so no result is ever dropped or reordered.
+
+========= ======================================================================
+Field     Value
+========= ======================================================================
+tag       the search's tag
+hit       1 when a route of the search's family and VRF, or that VRF's /0
+          default of the same family, covers the address
+len       length of the longest covering route (0 for the default, 0 on a miss)
+nh        next hop of that route (0 on a miss)
+error     1 when any slot or default entry read by this search held a single-bit
+          or double-bit error; corrected data was used and uncorrectable slots
+          were ignored
+========= ======================================================================
+
+A search reads one set in every bank owned by an enabled class of its family,
+the overflow store and its family's default entry for its VRF. When two stored
+entries cover the address with the same length they are copies of one route
+and carry the same next hop. The tie is then broken by the lowest bank, then
+the lowest way, with the overflow store last.
+
+Acceptance. With no maintenance pending ``s_search_ready`` is high in every
+cycle after the init sweep, while the FIFO has room. Maintenance (updates,
+repair, scrub, default-table accesses) takes whole cycles. While a search is
+waiting, at most one cycle in any 16 consecutive cycles is taken for
+maintenance, so at least 15 of every 16 cycles accept a search under saturating
+offered load. While no search is waiting, maintenance uses every free cycle.
+
+Searches while disabled. A search accepted while ``CTRL.enable`` is 0 returns a
+miss (hit 0, error 0) and reads no bank, because resident entries only have a
+meaning under the class layout that placed them.
+
+Consistency. Every search sees the table as it stood between two maintenance
+cycles, never half of one. A command whose completion was taken on ``m_cpl``
+before a search was accepted is seen complete by that search. The command in
+flight when a search is accepted is seen either complete or not started for
+each address: a multi-copy insert becomes visible as a whole, and copies of a
+route being deleted or modified may change one by one, but one search only ever
+reads one copy of a route. Commands accepted after the search are not seen. A
+search issued in the cycle in which one of its slots is written sees either
+the old or the new row, decided by cycle order inside the block. The testbench
+must accept both.
+
+Commands
+--------
+
+A command is one packet on ``s_cmd``: a header beat, then the beats its
+opcode needs. The engine executes one command at a time in arrival order and
+sends exactly one completion packet for each, in the same order. A completion
+is sent only after every change the command made can be seen by searches, so a
+search accepted after the completion's first beat was taken sees the command
+complete.
+
+Header beat
+~~~~~~~~~~~
+
+======== ============ ===========================================================
+Bits     Field        Meaning
+======== ============ ===========================================================
+63:60    opcode       see the opcode table
+59       family       0 IPv4, 1 IPv6
+58:56    reserved     ignored
+55:48    length       prefix length
+47:32    vrf          VRF; a value of 2^VRF_BITS or more is a BAD_COMMAND
+31:16    reserved     ignored
+15:0     tag          returned in the completion
+======== ============ ===========================================================
+
+Address beats carry the route's address left aligned: the first address beat
+holds address bits 127 to 64 and the second bits 63 to 0. An IPv4 command has
+one address beat, so its address is in bits 63 to 32 of that beat. A data beat
+carries the next hop in bits NH_BITS-1 to 0 (higher bits ignored).
+
+======== ============ =============================== ============ ============
+Opcode   Name         Beats after the header          IPv4 length  IPv6 length
+======== ============ =============================== ============ ============
+1        INSERT       address, data                   3            4
+2        DELETE       address                         2            3
+3        MODIFY       address, data                   3            4
+4        READ_SLOT    location                        2            2
+5        WRITE_SLOT   location, data (bank) or
+                      A, B, C (overflow entry)        3 or 5       3 or 5
+6        FLUSH_VRF    none                            1            1
+======== ============ =============================== ============ ============
+
+Location beat (READ_SLOT and WRITE_SLOT):
+
+======== ============ ===========================================================
+Bits     Field        Meaning
+======== ============ ===========================================================
+63       space        0 a bank slot, 1 an overflow store entry
+55:48    bank         bank number (space 0)
+47:16    index        set (space 0) or overflow entry (space 1)
+7:0      way          way (space 0)
+======== ============ ===========================================================
+
+Other bits are ignored. A location outside the configuration (bank of
+NUM_BANKS or more, set of 2^SET_BITS or more, way of WAYS or more, entry of
+OVF_DEPTH or more) is a BAD_COMMAND.
+
+Malformed packets. An unknown opcode, a tlast before the last beat the opcode
+and family need, a missing tlast on that beat, a length above 32 (IPv4) or 128
+(IPv6), or a bad VRF or location makes the packet malformed. The engine takes
+beats up to and including tlast, changes nothing, and completes the command
+with BAD_COMMAND. The tag of a malformed packet is taken from its header beat.
+
+Completion
+~~~~~~~~~~
+
+The first completion beat is the header. Only a successful READ_SLOT has more
+beats (one data beat for a bank slot, beats A, B and C for an overflow entry).
+
+======== ============ ===========================================================
+Bits     Field        Meaning
+======== ============ ===========================================================
+63:60    opcode       opcode as received
+59:56    status       see the status table
+41:40    err          READ_SLOT of a bank slot: 0 clean, 1 corrected, 2 uncorrectable
+39:32    check        READ_SLOT of a bank slot: the slot's stored check bits
+15:0     tag          tag of the command
+======== ============ ===========================================================
+
+Other bits are 0. The data beat of a bank-slot read holds the 64 data bits,
+corrected when the error was correctable and as stored otherwise.
+
+====== ============ ==============================================================
+Code   Status       Meaning
+====== ============ ==============================================================
+0      OK           done
+1      EXISTS       INSERT of a route (family, VRF, length, prefix) already present
+2      NOT_FOUND    DELETE or MODIFY of a route not present
+3      FULL         INSERT found no room in its class and the overflow store is full;
+                    nothing was changed
+4      BAD_COMMAND  malformed packet, nothing changed
+5      DISABLED     well-formed command received while CTRL.enable is 0
+====== ============ ==============================================================
+
+Command semantics
+~~~~~~~~~~~~~~~~~
+
+INSERT adds the route with its next hop. A /0 route is the VRF's default for
+its family and goes to the default table. Other routes go to the class that
+covers their length, as described under Classes, and to the overflow store
+when no enabled class covers the length, when no room is found, or when a
+route would need more than 256 copies.
+
+DELETE removes the route (every copy of it), MODIFY replaces its next hop
+(every copy). A /0 DELETE or MODIFY acts on the default entry. A default entry
+with an uncorrectable error counts as absent.
+
+READ_SLOT returns one bank slot (code word, error class and corrected data) or
+one overflow entry. WRITE_SLOT writes the 64 data bits of one bank slot with
+fresh check bits, leaving the other slots of its set as they were, or writes
+one overflow entry. It removes the slot from the known-poison list and updates
+the occupancy counters. It bypasses every placement rule and is meant for
+diagnosis and repair only.
+
+FLUSH_VRF removes every route of the header's VRF in both families, including
+both defaults. Searches in that VRF return a miss from the first cycle in which
+the flush is under way.
+
+Slot and entry formats
+----------------------
+
+A slot is a 72-bit code word: 64 data bits and 8 check bits of an extended
+Hamming (72,64) SECDED code. Data bit 63 is valid and bits 62 to 60 are the
+type. An empty slot holds 64 zero data bits.
+
+===== ==================================================
+Type  Meaning
+===== ==================================================
+0     empty
+1     IPv4 entry
+2, 3  IPv6 entry up to /(V6_BITS/2), first and second way
+4-7   IPv6 entry above /(V6_BITS/2), ways 0 to 3
+===== ==================================================
+
+An entry's payload is the concatenation of slot bits 59 to 0 of its ways,
+lowest way first (most significant). Its fields, from the most significant
+payload bit down, are VRF, length, tag and next hop. The rest of the payload
+is 0.
+
+================= ====== ======= ======= ======= ===================
+Entry             Ways   VRF     Length  Tag     Next hop
+================= ====== ======= ======= ======= ===================
+IPv4              1      10      6       20      20
+IPv6 to /64       2      10      7       52      20
+IPv6 above /64    4      10      8       116     20
+================= ====== ======= ======= ======= ===================
+
+The widths are VRF_BITS, the length widths for 32, 64 and 128, the tag widths
+V4_BITS-SET_BITS, V6_BITS/2-SET_BITS and V6_BITS-SET_BITS, and NH_BITS. A
+two-way entry sits in ways 0-1 or 2-3, and a four-way entry fills a set.
+
+The tag is the prefix with the index field (SET_BITS bits ending at the
+class's index end P) taken out, left aligned, zero beyond max(L, P). An
+expanded copy keeps its expansion bits in its tag and stores the route's
+original length.
+
+An overflow entry, as read and written by READ_SLOT and WRITE_SLOT, is three
+beats. Beat A holds valid (bit 63), family (bit 62), length (bits 55 to 48),
+VRF (bits 47 to 32) and next hop (bits NH_BITS-1 to 0). Beats B and C hold the
+prefix, left aligned as in a command.
+
+Classes
+-------
+
+Software gives each family up to four classes. A class has a length range
+[min_len, max_len] and an index end P. Its index field is the SET_BITS prefix
+bits ending at bit P-1, so an IPv4 class with P = 24 indexes on bits 12 to 23.
+Its effective minimum length is B = max(min_len, P). Its fixed tag is the part
+of the tag made of prefix bits below B, which every route in the class has.
+
+The class of a route is the enabled class of its family whose range holds the
+route's length. Only the shortest class of a family (the one with the smallest
+min_len) may have min_len below P. A route in it shorter than P is expanded to
+2^(P-L) copies of length P, each storing the original length. A route that
+would need more than 256 copies, or whose length no enabled class covers, goes
+to the overflow store. An IPv6 class wholly at or below /64 holds two-way
+entries, and one wholly above /64 holds four-way entries.
+
+Each bank is owned by one class through its BANK_OWNER register. The set of an
+entry in bank b is index XOR H_b(VRF, fixed tag), where:
+
+* K is the VRF followed by the fixed tag at its entry's tag width (20, 52 or
+  116 bits, masked to zero from tag position B-SET_BITS on);
+* F is the XOR of K's SET_BITS-bit chunks taken from its least significant
+  end, the last chunk zero-extended;
+* H_b is F rotated left by b for b below SET_BITS, and F bit-reversed and then
+  rotated left by b-SET_BITS otherwise.
+
+The 16 functions are distinct, so no two banks of a class share one. Because
+the VRF and the fixed tag are stored, a resident entry's index, and so its set
+in any other bank of its class, can be recomputed from the stored entry.
+
+A slot of a bank matches a search when it is valid, its type is the class's
+entry width, its VRF equals the search VRF, and its tag equals the search tag
+on the first max(L, B) - SET_BITS tag bits, where L is the stored length.
+
+Enable check. Setting CTRL.enable checks the class and ownership registers.
+The check fails when, for an enabled class, min_len is 0 or above max_len,
+max_len is above the family's width, P is below SET_BITS or above the entry
+width's address bits (32, 64 or 128), P is above min_len in a class that is
+not its family's shortest, an IPv6 class crosses /64, a four-way class exists
+with WAYS below 4, two classes of one family overlap, or an enabled class owns
+no bank; and when a bank is owned by a disabled class. A failed check leaves
+the engine disabled and sets STATUS.config_error.
+
+Density warning. The 85% fill figure is guaranteed only where a class has at
+least two banks (IPv4), three (two-way IPv6) or four (four-way IPv6), and at
+least three fixed-tag bits (B - SET_BITS >= 3) on three or more banks or seven
+on two. A class below these minimums is accepted, and its bit in
+STATUS.density_warn is set.
+
+Changing the layout. Class and ownership registers can be written only while
+CTRL.enable is 0 and STATUS.idle is 1; otherwise the write is refused with
+SLVERR and has no effect. The first enable after any class or ownership write
+clears every bank and the overflow store and zeroes the occupancy counters (the
+default table is kept). ``s_search_ready`` and ``s_cmd_tready`` are low while it
+runs (2^SET_BITS cycles) and STATUS.sweeping is 1.
+
+Enable and idle. Clearing CTRL.enable takes effect once the running command
+has completed. STATUS.idle then reads 1 when no command is running and every
+search accepted before the disable has left the pipeline. Commands received
+while disabled complete with DISABLED.
+
+Registers
+---------
+
+s_axil is a 32-bit AXI4-Lite slave with 12-bit byte addresses. Reads and
+writes of unmapped addresses answer DECERR. A write to a read-only register,
+with a strobe low, or refused by a rule below answers SLVERR and has no effect.
+Reserved bits read 0 and are ignored on write.
+
+=========== ================ ====== ============ ====================================
+Offset      Name             Access Reset        Contents
+=========== ================ ====== ============ ====================================
+0x000       ID               RO     0x57544E01   block identifier
+0x004       CTRL             RW     0            [0] enable
+0x008       STATUS           RO     see text     [0] init_done, [1] idle,
+                                                 [2] config_error, [3] sweeping,
+                                                 [4] enabled, [15:8] density_warn
+0x00C       PARAM0           RO     config       [7:0] NUM_BANKS, [15:8] SET_BITS,
+                                                 [23:16] WAYS, [31:24] VRF_BITS
+0x010       PARAM1           RO     config       [15:0] OVF_DEPTH, [23:16] NH_BITS,
+                                                 [31:24] result latency (12)
+0x014       IRQ_STATUS       mixed  0            [0] fault_pending (RO, fault queue
+                                                 not empty), [1] fault_overflow (W1C),
+                                                 [2] report_dropped (W1C)
+0x018       IRQ_ENABLE       RW     0            [2:0] enables for IRQ_STATUS bits
+0x01C       SCRUB_RATE       RW     256          cycles between scrub reads, 0 off
+0x020       FAULT_STAT       RO     0            [4:0] entries, [31:16] faults lost
+                                                 while full (saturating)
+0x024       FAULT_HEAD       RO     0            [31] valid, [28:24] bank,
+                                                 [23:16] way, [15:0] set
+0x028       FAULT_POP        WO     -            any write drops the head entry
+0x030       DEF_ADDR         RW     0            [15:0] VRF, [16] family
+0x034       DEF_DATA         RW     0            [NH_BITS-1:0] next hop, [31] valid
+0x038       DEF_CMD          WO     -            1 reads the entry into DEF_DATA,
+                                                 2 writes DEF_DATA to the entry
+0x03C       DEF_STATUS       RO     0            [0] busy, [2:1] error class of the
+                                                 last read
+0x040       CNT_CLEAR        WO     -            writing 1 zeroes every counter
+0x044       OVF_COUNT        RO     0            valid overflow entries
+0x100+16c   CLASS_CFG c      RW     0            [7:0] min_len, [15:8] max_len,
+                                                 [23:16] P, [31] enabled
+0x104+16c   CLASS_OCC c      RO     0            valid slots of class c
+0x200+4b    BANK_OWNER b     RW     0            [2:0] class, [31] owned
+0x300+4n    COUNTER n        RO     0            32-bit saturating counters
+=========== ================ ====== ============ ====================================
+
+STATUS.init_done is 1 once the init sweep after reset has ended. STATUS.enabled
+is the effective enable, which follows CTRL.enable after the running command
+and any clearing sweep. Writes to DEF_CMD while DEF_STATUS.busy is 1, with a
+value other than 1 or 2, or with a VRF out of range, answer SLVERR. A
+default-table access waits for the init sweep and then takes one maintenance
+cycle; DEF_STATUS.busy is 1 until it has been made. Fault queue entries for
+the default table use bank NUM_BANKS for IPv4 and NUM_BANKS+1 for IPv6, with
+the VRF as set and way 0.
+
+``irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE are both set.
+
+=== ============== ==================================================
+n   Counter        Counts
+=== ============== ==================================================
+0   SEARCHES       searches accepted
+1   HITS           results with hit set
+2   ERR_RESULTS    results with error set
+3-8 CMD_*          completions with status 0 to 5
+9   MAINT_CMD      maintenance cycles used by commands
+10  CORRECTED      single-bit errors seen (slot reads)
+11  UNCORRECTABLE  double-bit errors seen
+12  DROPPED        error reports dropped on a full repair queue
+13  SCRUB_PASSES   scrub passes completed
+14  REPAIRS        rows rewritten by repair
+=== ============== ==================================================
+
+Counters and occupancy registers read the value of the cycle in which the read
+is answered. Whether a count of the same cycle is included is free.
+
+Reset and initialization
+------------------------
+
+``rst_n`` is sampled on the rising edge of ``clk``. While it is low every
+ready and valid output is low, every control register and queue returns to its
+reset value, and the overflow store is emptied. RAM contents are kept, and no
+result or completion of work in progress at reset is delivered. The block has
+one clock domain, so this reset is the only one.
+
+After reset the init sweep writes an empty, correctly encoded row to every set
+of every bank and an empty entry to every default-table row, taking
+max(2^SET_BITS, 2^VRF_BITS) cycles. ``s_search_ready`` and ``s_cmd_tready`` are
+low until it ends, then STATUS.init_done is set. s_axil is served from the
+first cycle after reset. The engine then stays disabled until software has
+written its classes and set CTRL.enable.
+
+Memory errors
+-------------
+
+Every search decodes each slot it reads and its default entry. A single-bit
+error is corrected in the search path, so the result is exact. A double-bit
+error makes the slot (or default entry) unmatchable. Either sets the result's
+error flag, so a wrong next hop is never returned without the flag.
+
+Each row in which a read found an error is reported for repair. Every bank has
+a repair queue of REPAIR_DEPTH rows that holds a row once, and the default
+table has one more such queue. A report that finds its queue full is dropped
+and counted (COUNTER DROPPED, IRQ_STATUS.report_dropped), and a later read
+finds the row again. Repair re-reads the row and writes it back with the
+single-bit errors corrected, keeping every uncorrectable slot as its raw code
+word. A row is corrected in place within 4,096 cycles of the first read that
+reported it, at any search load, provided its queue had room.
+
+An uncorrectable slot is entered in the 16-entry fault queue with its bank,
+set and way, and, only once the fault queue has taken it, in the 16-slot
+known-poison list. A report whose errors are all on known-poison slots is
+ignored. While the fault queue or the known-poison list is full, a report
+whose errors are all uncorrectable is ignored too, and FAULT_STAT counts the
+loss, so that a later search or scrub reports the slot again once there is
+room. WRITE_SLOT to a listed slot, or any write of a listed default entry,
+removes it from the list. Repair never rewrites a poisoned slot with fresh
+check bits, and an update never places an entry in one.
+
+The scrubber reads one set of every bank, and the default entries of the VRF
+with the same number, every SCRUB_RATE cycles. At the reset rate of 256 a pass
+over 4,096 sets takes 1,048,576 cycles (3.3 ms) at any search load, because
+scrub reads outrank commands.
+
+Where requests meet
+-------------------
+
+================================== =================================================
+Requests                           Outcome
+================================== =================================================
+search and a write of its row      decided by cycle order; the search sees the row
+                                   before or after the write, never a mix
+s_axil default write and /0 command both use maintenance cycles; the order is free
+                                   and each is applied whole
+two s_axil default accesses        the second is refused (SLVERR) while the first
+                                   is busy
+counter read while it moves        the read returns the value of one cycle
+class write while enabled or busy  refused with SLVERR
+CTRL.enable cleared mid-command    the command completes normally, later ones
+                                   complete DISABLED
+repair and a command on one row    never interleaved; each finishes its
+                                   read-modify-write before the other starts
+FAULT_POP while a fault arrives    the pop removes the old head, the new entry is
+                                   kept
+================================== =================================================

@@ -1,0 +1,247 @@
+// Witney-LPM shared definitions
+//
+// Included inside the body of every module after its parameter list. Every
+// module declares the same parameters (NUM_BANKS, SET_BITS, WAYS, V4_BITS,
+// V6_BITS, VRF_BITS, NH_BITS, OVF_DEPTH, REPAIR_DEPTH), so the derived
+// widths below agree across the design and the testbench.
+
+// Derived widths
+localparam ADDR_BITS       = V6_BITS;
+localparam V6_HALF         = V6_BITS / 2;
+localparam V4_LEN_BITS     = $clog2(V4_BITS + 1);
+localparam V6S_LEN_BITS    = $clog2(V6_HALF + 1);
+localparam V6L_LEN_BITS    = $clog2(V6_BITS + 1);
+localparam LEN_BITS        = 8;
+localparam V4_TAG_BITS     = V4_BITS - SET_BITS;
+localparam V6S_TAG_BITS    = V6_HALF - SET_BITS;
+localparam V6L_TAG_BITS    = V6_BITS - SET_BITS;
+localparam TAG_BITS        = V6L_TAG_BITS;
+localparam BANK_BITS       = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
+localparam WAY_BITS        = (WAYS > 1) ? $clog2(WAYS) : 1;
+localparam SETS            = 1 << SET_BITS;
+localparam VRFS            = 1 << VRF_BITS;
+localparam OVF_IDX_BITS    = (OVF_DEPTH > 1) ? $clog2(OVF_DEPTH) : 1;
+localparam OVF_CNT_BITS    = $clog2(OVF_DEPTH + 1);
+localparam SEARCH_TAG_BITS = 16;
+
+// Slot code word
+localparam SLOT_DATA_BITS    = 64;
+localparam SLOT_CHECK_BITS   = 8;
+localparam SLOT_BITS         = SLOT_DATA_BITS + SLOT_CHECK_BITS;
+localparam ROW_BITS          = WAYS * SLOT_BITS;
+localparam ROW_DATA_BITS     = WAYS * SLOT_DATA_BITS;
+localparam SLOT_VALID_BIT    = 63;
+localparam SLOT_TYPE_MSB     = 62;
+localparam SLOT_TYPE_LSB     = 60;
+localparam SLOT_PAYLOAD_BITS = 60;
+
+// Slot types; a four-way entry uses TYPE_V6L_0 + way
+localparam [2:0] TYPE_EMPTY = 3'd0;
+localparam [2:0] TYPE_V4    = 3'd1;
+localparam [2:0] TYPE_V6S_0 = 3'd2;
+localparam [2:0] TYPE_V6S_1 = 3'd3;
+localparam [2:0] TYPE_V6L_0 = 3'd4;
+
+// Entry widths (class kinds)
+localparam [1:0] KIND_V4  = 2'd0;
+localparam [1:0] KIND_V6S = 2'd1;
+localparam [1:0] KIND_V6L = 2'd2;
+
+// Entry payload fields, counted from the most significant payload bit.
+// A one-slot entry's payload is slot[59:0]; a two-way entry's is
+// {way0[59:0], way1[59:0]}; a four-way entry's is {way0..way3 [59:0]}.
+localparam V4_PAYLOAD_BITS  = SLOT_PAYLOAD_BITS;
+localparam V6S_PAYLOAD_BITS = 2 * SLOT_PAYLOAD_BITS;
+localparam V6L_PAYLOAD_BITS = 4 * SLOT_PAYLOAD_BITS;
+localparam V4_USED_BITS     = VRF_BITS + V4_LEN_BITS + V4_TAG_BITS + NH_BITS;
+localparam V6S_USED_BITS    = VRF_BITS + V6S_LEN_BITS + V6S_TAG_BITS + NH_BITS;
+localparam V6L_USED_BITS    = VRF_BITS + V6L_LEN_BITS + V6L_TAG_BITS + NH_BITS;
+
+// Classes and banks
+localparam NUM_CLASSES    = 8;
+localparam CLASS_BITS     = 3;
+localparam FAMILY_CLASSES = 4;
+localparam MAX_EXPAND_LOG = 8;
+localparam POISON_DEPTH   = 16;
+localparam FAULT_DEPTH    = 16;
+
+// Fixed pipeline
+localparam RESULT_LATENCY = 12;
+localparam RESULT_FIFO_DEPTH = 16;
+localparam MAINT_PERIOD   = 16;
+
+// Families
+localparam FAMILY_V4 = 1'b0;
+localparam FAMILY_V6 = 1'b1;
+
+// Command opcodes
+localparam [3:0] OP_INSERT     = 4'd1;
+localparam [3:0] OP_DELETE     = 4'd2;
+localparam [3:0] OP_MODIFY     = 4'd3;
+localparam [3:0] OP_READ_SLOT  = 4'd4;
+localparam [3:0] OP_WRITE_SLOT = 4'd5;
+localparam [3:0] OP_FLUSH_VRF  = 4'd6;
+
+// Completion status codes
+localparam [3:0] ST_OK          = 4'd0;
+localparam [3:0] ST_EXISTS      = 4'd1;
+localparam [3:0] ST_NOT_FOUND   = 4'd2;
+localparam [3:0] ST_FULL        = 4'd3;
+localparam [3:0] ST_BAD_COMMAND = 4'd4;
+localparam [3:0] ST_DISABLED    = 4'd5;
+localparam NUM_STATUS           = 6;
+
+// Command header beat
+localparam HDR_OPCODE_LSB = 60;
+localparam HDR_FAMILY_BIT = 59;
+localparam HDR_LEN_LSB    = 48;
+localparam HDR_VRF_LSB    = 32;
+localparam HDR_VRF_FIELD  = 16;
+localparam HDR_TAG_LSB    = 0;
+
+// Slot location beat (read-slot, write-slot)
+localparam LOC_SPACE_BIT = 63;
+localparam LOC_BANK_LSB  = 48;
+localparam LOC_INDEX_LSB = 16;
+localparam LOC_WAY_LSB   = 0;
+localparam SPACE_BANK    = 1'b0;
+localparam SPACE_OVF     = 1'b1;
+
+// Completion header beat
+localparam CPL_OPCODE_LSB = 60;
+localparam CPL_STATUS_LSB = 56;
+localparam CPL_ERR_LSB    = 40;
+localparam CPL_CHECK_LSB  = 32;
+localparam CPL_TAG_LSB    = 0;
+
+// Overflow entry beat A (read-slot data, write-slot data); beats B and C
+// carry the 128-bit prefix, most significant half first
+localparam OVE_VALID_BIT  = 63;
+localparam OVE_FAMILY_BIT = 62;
+localparam OVE_LEN_LSB    = 48;
+localparam OVE_VRF_LSB    = 32;
+localparam OVE_NH_LSB     = 0;
+
+// SECDED error classes
+localparam [1:0] ERR_NONE = 2'd0;
+localparam [1:0] ERR_CORR = 2'd1;
+localparam [1:0] ERR_UNC  = 2'd2;
+
+// Default table entry: {valid, next hop} under its own check bits
+localparam DEF_DATA_BITS  = 1 + NH_BITS;
+localparam DEF_CHECK_BITS = 6;
+localparam DEF_BITS       = DEF_DATA_BITS + DEF_CHECK_BITS;
+
+// Maintenance operations (slot kinds other than a search)
+localparam MOP_BITS = 4;
+localparam [3:0] MOP_READ_KEY  = 4'd0;
+localparam [3:0] MOP_READ_SETS = 4'd1;
+localparam [3:0] MOP_WRITE_ROW = 4'd2;
+localparam [3:0] MOP_INIT_ROW  = 4'd3;
+localparam [3:0] MOP_OVF_WRITE = 4'd4;
+localparam [3:0] MOP_OVF_READ  = 4'd5;
+localparam [3:0] MOP_OVF_CLEAR = 4'd6;
+localparam [3:0] MOP_DEF_READ  = 4'd7;
+localparam [3:0] MOP_DEF_WRITE = 4'd8;
+localparam [3:0] MOP_FLUSH     = 4'd9;
+localparam [3:0] MOP_PENDING   = 4'd10;
+localparam [3:0] MOP_OVF_FLUSH = 4'd11;
+localparam [3:0] MOP_NOP       = 4'd15;
+
+// Maintenance agents, highest priority first
+localparam AGENT_BITS = 2;
+localparam [1:0] AGENT_ECC = 2'd0;
+localparam [1:0] AGENT_CSR = 2'd1;
+localparam [1:0] AGENT_INS = 2'd2;
+localparam [1:0] AGENT_DEL = 2'd3;
+
+// Maintenance request bundle, field LSBs from bit 0
+localparam MQ_OP_LSB      = 0;
+localparam MQ_FAMILY_LSB  = MQ_OP_LSB + MOP_BITS;
+localparam MQ_VRF_LSB     = MQ_FAMILY_LSB + 1;
+localparam MQ_LEN_LSB     = MQ_VRF_LSB + VRF_BITS;
+localparam MQ_ADDR_LSB    = MQ_LEN_LSB + LEN_BITS;
+localparam MQ_MASK_LSB    = MQ_ADDR_LSB + ADDR_BITS;
+localparam MQ_SETS_LSB    = MQ_MASK_LSB + NUM_BANKS;
+localparam MQ_ROW_LSB     = MQ_SETS_LSB + NUM_BANKS * SET_BITS;
+localparam MQ_RAW_LSB     = MQ_ROW_LSB + ROW_BITS;
+localparam MQ_OLDV_LSB    = MQ_RAW_LSB + WAYS;
+localparam MQ_NH_LSB      = MQ_OLDV_LSB + WAYS;
+localparam MQ_EVALID_LSB  = MQ_NH_LSB + NH_BITS;
+localparam MQ_OVF_IDX_LSB = MQ_EVALID_LSB + 1;
+localparam MQ_INITDEF_LSB = MQ_OVF_IDX_LSB + OVF_IDX_BITS;
+localparam MQ_BITS        = MQ_INITDEF_LSB + 1;
+
+// Maintenance response bundle: per bank and way {exact, err[1:0],
+// check[7:0], data[63:0]}, then per-bank read flags, then the overflow and
+// default-table fields
+localparam MR_WAY_BITS     = 1 + 2 + SLOT_CHECK_BITS + SLOT_DATA_BITS;
+localparam MR_WAY_DATA_LSB = 0;
+localparam MR_WAY_CHK_LSB  = SLOT_DATA_BITS;
+localparam MR_WAY_ERR_LSB  = SLOT_DATA_BITS + SLOT_CHECK_BITS;
+localparam MR_WAY_EXACT    = SLOT_DATA_BITS + SLOT_CHECK_BITS + 2;
+localparam MR_ROWS_BITS    = NUM_BANKS * WAYS * MR_WAY_BITS;
+localparam MR_READ_LSB     = MR_ROWS_BITS;
+localparam MR_OVF_HIT_LSB  = MR_READ_LSB + NUM_BANKS;
+localparam MR_OVF_HIDX_LSB = MR_OVF_HIT_LSB + 1;
+localparam MR_OVF_FREE_LSB = MR_OVF_HIDX_LSB + OVF_IDX_BITS;
+localparam MR_OVF_FIDX_LSB = MR_OVF_FREE_LSB + 1;
+localparam MR_OVF_CNT_LSB  = MR_OVF_FIDX_LSB + OVF_IDX_BITS;
+localparam MR_OVE_VALID    = MR_OVF_CNT_LSB + OVF_CNT_BITS;
+localparam MR_OVE_FAMILY   = MR_OVE_VALID + 1;
+localparam MR_OVE_VRF_LSB  = MR_OVE_FAMILY + 1;
+localparam MR_OVE_LEN_LSB  = MR_OVE_VRF_LSB + VRF_BITS;
+localparam MR_OVE_ADDR_LSB = MR_OVE_LEN_LSB + LEN_BITS;
+localparam MR_OVE_NH_LSB   = MR_OVE_ADDR_LSB + ADDR_BITS;
+localparam MR_DEF_VALID    = MR_OVE_NH_LSB + NH_BITS;
+localparam MR_DEF_NH_LSB   = MR_DEF_VALID + 1;
+localparam MR_DEF_ERR_LSB  = MR_DEF_NH_LSB + NH_BITS;
+localparam MR_BITS         = MR_DEF_ERR_LSB + 2;
+
+// Class configuration bus from wtn_csr, per class
+// {valid, index end P[7:0], max_len[7:0], min_len[7:0]}
+localparam CC_MIN_LSB   = 0;
+localparam CC_MAX_LSB   = 8;
+localparam CC_P_LSB     = 16;
+localparam CC_VALID_BIT = 24;
+localparam CC_BITS      = 25;
+// Bank ownership bus, per bank {owned, class[2:0]}
+localparam BO_BITS      = 4;
+
+// Register map (byte offsets on s_axil)
+localparam [11:0] REG_ID          = 12'h000;
+localparam [11:0] REG_CTRL        = 12'h004;
+localparam [11:0] REG_STATUS      = 12'h008;
+localparam [11:0] REG_PARAM0      = 12'h00C;
+localparam [11:0] REG_PARAM1      = 12'h010;
+localparam [11:0] REG_IRQ_STATUS  = 12'h014;
+localparam [11:0] REG_IRQ_ENABLE  = 12'h018;
+localparam [11:0] REG_SCRUB_RATE  = 12'h01C;
+localparam [11:0] REG_FAULT_STAT  = 12'h020;
+localparam [11:0] REG_FAULT_HEAD  = 12'h024;
+localparam [11:0] REG_FAULT_POP   = 12'h028;
+localparam [11:0] REG_DEF_ADDR    = 12'h030;
+localparam [11:0] REG_DEF_DATA    = 12'h034;
+localparam [11:0] REG_DEF_CMD     = 12'h038;
+localparam [11:0] REG_DEF_STATUS  = 12'h03C;
+localparam [11:0] REG_CNT_CLEAR   = 12'h040;
+localparam [11:0] REG_OVF_COUNT   = 12'h044;
+localparam [11:0] REG_CLASS_BASE  = 12'h100;
+localparam        REG_CLASS_STRIDE = 16;
+localparam [11:0] REG_OWNER_BASE  = 12'h200;
+localparam [11:0] REG_CNT_BASE    = 12'h300;
+localparam [31:0] ID_VALUE        = 32'h5754_4E01;
+localparam [31:0] SCRUB_RATE_RESET = 32'd256;
+
+// Counters, in register order from REG_CNT_BASE
+localparam CNT_SEARCHES    = 0;
+localparam CNT_HITS        = 1;
+localparam CNT_ERR_RESULTS = 2;
+localparam CNT_CMD_STATUS  = 3;
+localparam CNT_MAINT_CMD   = 3 + NUM_STATUS;
+localparam CNT_CORRECTED   = CNT_MAINT_CMD + 1;
+localparam CNT_UNCORR      = CNT_MAINT_CMD + 2;
+localparam CNT_DROPPED     = CNT_MAINT_CMD + 3;
+localparam CNT_SCRUB_PASS  = CNT_MAINT_CMD + 4;
+localparam CNT_REPAIRS     = CNT_MAINT_CMD + 5;
+localparam NUM_COUNTERS    = CNT_MAINT_CMD + 6;
