@@ -131,7 +131,9 @@ The response is broadcast in cycle 7 after the operation's issue:
 ``mrsp_valid``, ``mrsp_agent`` (AGENT_BITS), ``mrsp_op`` and ``mrsp_data``
 (MR_BITS, fields at ``MR_*``). Only reads carry meaningful data. Per bank and
 way it gives the data (corrected where correctable, as stored otherwise), the
-stored check bits, the error class and the exact-match flag. The flag is set on
+stored check bits, the error class and the exact-match flag, and per bank the
+set that was read (``MR_SETS_LSB``), so an agent can write back a row found by
+READ_KEY without recomputing the skew. The flag is set on
 the first way of an entry that is valid, of the bank's class width, and equal
 to the request in family, VRF, stored length and the whole tag.
 
@@ -216,3 +218,69 @@ handshakes; ``enabled`` from wtn_csr sampled at each command's start;
 wtn_csr. ``s_axil``; class, ownership and control outputs; the enable check,
 the clearing request, the default window as agent 1; status, counters, fault
 queue access and ``irq``.
+
+Signals between the control units
+---------------------------------
+
+The names below are the port names on both sides. wtn_top wires them.
+
+wtn_cmd to the engines. One command is started at a time, on ``ins_start_valid``
+(INSERT) or ``del_start_valid`` (DELETE, MODIFY, READ_SLOT, WRITE_SLOT,
+FLUSH_VRF), each with its ``_ready``. The command fields are shared:
+
+================= ================ ==================================================
+Signal            Width            Meaning
+================= ================ ==================================================
+cmd_op            4                opcode
+cmd_family        1                family of the route
+cmd_vrf           VRF_BITS         VRF (FLUSH_VRF too)
+cmd_len           8                length
+cmd_addr          ADDR_BITS        route address, zero beyond cmd_len; for an
+                                   overflow WRITE_SLOT the entry's prefix (beats B, C)
+cmd_nh            NH_BITS          next hop (INSERT, MODIFY)
+cmd_loc_space     1                READ_SLOT, WRITE_SLOT: 0 bank, 1 overflow
+cmd_loc_bank      BANK_BITS        bank
+cmd_loc_index     LOC_INDEX_BITS   set or overflow entry
+cmd_loc_way       WAY_BITS         way
+cmd_wdata         64               WRITE_SLOT: slot data, or beat A of an overflow entry
+================= ================ ==================================================
+
+The engine answers with a one-cycle ``ins_done_valid`` with ``ins_done_status``,
+or ``del_done_valid`` with ``del_done_status``, ``del_rd_data`` (64, slot data
+or beat A), ``del_rd_check`` (8), ``del_rd_err`` (2) and ``del_rd_prefix``
+(ADDR_BITS, beats B and C). wtn_cmd completes BAD_COMMAND and DISABLED itself
+and never starts an engine for them. It gives ``cmd_busy`` (a command is being
+received, executed or completed) and, per completion, ``cpl_count_valid`` with
+``cpl_count_status``.
+
+wtn_csr outputs: ``class_cfg`` (NUM_CLASSES*CC_BITS), ``bank_owner``
+(NUM_BANKS*BO_BITS), ``enabled`` (effective enable for searches and new
+commands), ``clear_req`` (one-cycle request for a clearing sweep),
+``scrub_rate`` (32), ``fault_pop`` (one cycle). Inputs: ``init_done``,
+``sweeping``, ``cmd_busy``, ``pipe_empty`` (no slot in cycles 1 to 11),
+``class_occ`` (NUM_CLASSES*OCC_BITS), ``ovf_count``, ``fault_valid``,
+``fault_bank`` (5), ``fault_way`` (8), ``fault_set`` (16), ``fault_count`` (5),
+``fault_lost`` (16), ``fault_overflow`` and ``report_dropped`` (one-cycle
+events), and the counter events ``cnt_search``, ``cnt_res_push``,
+``cnt_res_hit``, ``cnt_res_err``, ``cpl_count_valid``, ``cpl_count_status``,
+``cnt_maint_cmd``, ``cnt_corr`` (8, errors in one read), ``cnt_unc`` (8),
+``cnt_dropped``, ``cnt_scrub_pass``, ``cnt_repair``. wtn_csr is agent 1 for the
+default window (``csr_mq_*`` and the response).
+
+Enable sequence. Writing CTRL.enable = 1 runs the enable check. A failure sets
+config_error and leaves CTRL.enable at 0. A pass after any class or ownership
+write raises ``clear_req``; ``enabled`` rises once ``sweeping`` has risen and
+fallen again. Writing 0 drops ``enabled`` at once; a command already started
+runs to its end because the engines never look at ``enabled``.
+
+wtn_ecc inputs: the cmp report (``s7_rpt_*``), the default report from wtn_arb
+(``def_rpt_valid``, ``def_rpt_family``, ``def_rpt_vrf``, ``def_rpt_err``), the
+maintenance response, the cycle-3 write snoop (``s3_valid``, ``s3_search``,
+``s3_op``, ``s3_mask``, ``s3_set`` of the written bank, ``s3_raw``,
+``s3_family``, ``s3_vrf``) used to drop known-poison entries that a write
+re-encodes, ``clear_req``, ``scrub_rate`` and ``fault_pop``. It starts the init
+sweep by itself after reset (INIT_ROW with initdef, then OVF_CLEAR).
+
+wtn_top gives per-class occupancy from the WRITE_ROW and INIT_ROW operations it
+issues, counts maintenance slots granted to wtn_ins and wtn_del
+(``cnt_maint_cmd``), and holds the flush and pending registers.

@@ -174,7 +174,7 @@ localparam MQ_BITS        = MQ_INITDEF_LSB + 1;
 
 // Maintenance response bundle: per bank and way {exact, err[1:0],
 // check[7:0], data[63:0]}, then per-bank read flags, then the overflow and
-// default-table fields
+// default-table fields, then the set read in every bank
 localparam MR_WAY_BITS     = 1 + 2 + SLOT_CHECK_BITS + SLOT_DATA_BITS;
 localparam MR_WAY_DATA_LSB = 0;
 localparam MR_WAY_CHK_LSB  = SLOT_DATA_BITS;
@@ -196,7 +196,8 @@ localparam MR_OVE_NH_LSB   = MR_OVE_ADDR_LSB + ADDR_BITS;
 localparam MR_DEF_VALID    = MR_OVE_NH_LSB + NH_BITS;
 localparam MR_DEF_NH_LSB   = MR_DEF_VALID + 1;
 localparam MR_DEF_ERR_LSB  = MR_DEF_NH_LSB + NH_BITS;
-localparam MR_BITS         = MR_DEF_ERR_LSB + 2;
+localparam MR_SETS_LSB     = MR_DEF_ERR_LSB + 2;
+localparam MR_BITS         = MR_SETS_LSB + NUM_BANKS * SET_BITS;
 
 // Class configuration bus from wtn_csr, per class
 // {valid, index end P[7:0], max_len[7:0], min_len[7:0]}
@@ -245,3 +246,8 @@ localparam CNT_DROPPED     = CNT_MAINT_CMD + 3;
 localparam CNT_SCRUB_PASS  = CNT_MAINT_CMD + 4;
 localparam CNT_REPAIRS     = CNT_MAINT_CMD + 5;
 localparam NUM_COUNTERS    = CNT_MAINT_CMD + 6;
+
+// Command engine location field
+localparam LOC_INDEX_BITS = (SET_BITS > OVF_IDX_BITS) ? SET_BITS : OVF_IDX_BITS;
+localparam COUNTER_BITS   = 32;
+localparam OCC_BITS       = 32;
