@@ -1,0 +1,238 @@
+// Per-bank set address and per-class search tag
+//
+// The four classes of the slot's family are worked on in four lanes. In cycle 1
+// each lane cuts its index field out of the address, left aligns the rest as the
+// compacted tag and works out how many leading tag bits are fixed. In cycle 2
+// each lane folds its fixed tag with the VRF, and every bank XORs the index of
+// its owning lane with its own rotation of that fold. Maintenance slots that
+// name their sets bypass the key and use the given sets.
+
+// Not every common parameter or shared constant is used here
+/* verilator lint_off UNUSEDPARAM */
+module wtn_key #(
+    parameter NUM_BANKS    = 16,
+    parameter SET_BITS     = 12,
+    parameter WAYS         = 4,
+    parameter V4_BITS      = 32,
+    parameter V6_BITS      = 128,
+    parameter VRF_BITS     = 10,
+    parameter NH_BITS      = 20,
+    parameter OVF_DEPTH    = 128,
+    parameter REPAIR_DEPTH = 4
+) (
+    clk,
+    rst_n,
+    s1_valid,
+    s1_search,
+    s1_op,
+    s1_family,
+    s1_vrf,
+    s1_addr,
+    s1_mask,
+    s1_sets,
+    s1_enabled,
+    class_cfg,
+    bank_owner,
+    s3_en,
+    s3_we,
+    s3_set,
+    s3_class_tag
+);
+
+  `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANES = FAMILY_CLASSES;
+  localparam LANE_BITS = 2;
+  localparam SHIFT_BITS = LEN_BITS + 1;
+  localparam [SHIFT_BITS-1:0] ADDR_WIDTH = ADDR_BITS[SHIFT_BITS-1:0];
+  localparam [LEN_BITS-1:0] INDEX_WIDTH = SET_BITS[LEN_BITS-1:0];
+  localparam [LEN_BITS-1:0] HALF_LEN = V6_HALF[LEN_BITS-1:0];
+  localparam [ADDR_BITS-1:0] V4_ADDR_MASK = {{V4_BITS{1'b1}}, {(ADDR_BITS - V4_BITS) {1'b0}}};
+
+  input clk;
+  input rst_n;
+  input s1_valid;
+  input s1_search;
+  input [MOP_BITS-1:0] s1_op;
+  input s1_family;
+  input [VRF_BITS-1:0] s1_vrf;
+  input [ADDR_BITS-1:0] s1_addr;
+  input [NUM_BANKS-1:0] s1_mask;
+  input [NUM_BANKS*SET_BITS-1:0] s1_sets;
+  input s1_enabled;
+  input [NUM_CLASSES*CC_BITS-1:0] class_cfg;
+  input [NUM_BANKS*BO_BITS-1:0] bank_owner;
+  output reg [NUM_BANKS-1:0] s3_en;
+  output reg [NUM_BANKS-1:0] s3_we;
+  output reg [NUM_BANKS*SET_BITS-1:0] s3_set;
+  output reg [LANES*TAG_BITS-1:0] s3_class_tag;
+
+  // Slot kind
+  wire key_slot = s1_valid && ((s1_search && s1_enabled) || (!s1_search && s1_op == MOP_READ_KEY));
+  wire op_slot = s1_valid && !s1_search;
+  wire read_sets = op_slot && (s1_op == MOP_READ_SETS);
+  wire write_row = op_slot && (s1_op == MOP_WRITE_ROW);
+  wire init_row = op_slot && (s1_op == MOP_INIT_ROW);
+
+  // IPv4 addresses only use their top V4_BITS bits
+  wire [ADDR_BITS-1:0] address = s1_family ? s1_addr : (s1_addr & V4_ADDR_MASK);
+
+  // Cycle 1, per lane
+  reg [LANES*SET_BITS-1:0] s2_index;
+  reg [LANES*TAG_BITS-1:0] s2_tag;
+  reg [LANES*LEN_BITS-1:0] s2_fixed_bits;
+  reg [LANES*2-1:0] s2_kind;
+  reg [VRF_BITS-1:0] s2_vrf;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_cut
+      wire [    CC_BITS-1:0] cfg =
+          s1_family ? class_cfg[(LANES+lane)*CC_BITS+:CC_BITS] : class_cfg[lane*CC_BITS+:CC_BITS];
+      wire [LEN_BITS-1:0] min_len = cfg[CC_MIN_LSB+:LEN_BITS];
+      wire [LEN_BITS-1:0] max_len = cfg[CC_MAX_LSB+:LEN_BITS];
+      wire [LEN_BITS-1:0] index_end = cfg[CC_P_LSB+:LEN_BITS];
+      wire [LEN_BITS-1:0] base_len = (min_len > index_end) ? min_len : index_end;
+
+      // Bits below the index field, counted from the address LSB. A P beyond
+      // the address wraps to a shift past ADDR_BITS and selects nothing.
+      wire [SHIFT_BITS-1:0] low_bits = ADDR_WIDTH - {1'b0, index_end};
+      wire [ADDR_BITS-1:0] low_mask = ~({ADDR_BITS{1'b1}} << low_bits);
+      wire [ADDR_BITS-1:0] index_window = address >> low_bits;
+      wire [ADDR_BITS-1:0] joined = ((address >> SET_BITS) & ~low_mask) | (address & low_mask);
+
+      always @(posedge clk) begin
+        s2_index[lane*SET_BITS+:SET_BITS] <= index_window[SET_BITS-1:0];
+        s2_tag[lane*TAG_BITS+:TAG_BITS] <= joined[TAG_BITS-1:0];
+        s2_fixed_bits[lane*LEN_BITS+:LEN_BITS] <=
+            (base_len > INDEX_WIDTH) ? base_len - INDEX_WIDTH : {LEN_BITS{1'b0}};
+        if (!s1_family) begin
+          s2_kind[lane*2+:2] <= KIND_V4;
+        end else if (max_len <= HALF_LEN) begin
+          s2_kind[lane*2+:2] <= KIND_V6S;
+        end else begin
+          s2_kind[lane*2+:2] <= KIND_V6L;
+        end
+      end
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      // Only the index and tag parts of the shifted words are kept, and the
+      // class valid bit is applied per bank
+      wire unused_cut = ^{
+        index_window[ADDR_BITS-1:SET_BITS], joined[ADDR_BITS-1:TAG_BITS], cfg[CC_VALID_BIT]
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    s2_vrf <= s1_vrf;
+  end
+
+  // Cycle 1, per bank
+  reg [NUM_BANKS-1:0] s2_en;
+  reg [NUM_BANKS-1:0] s2_we;
+  reg [NUM_BANKS-1:0] s2_key;
+  reg [NUM_BANKS*LANE_BITS-1:0] s2_lane;
+  reg [NUM_BANKS*SET_BITS-1:0] s2_given_set;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank_select
+      wire [BO_BITS-1:0] owner = bank_owner[bank*BO_BITS+:BO_BITS];
+      wire [CC_BITS-1:0] cfg = class_cfg[owner[CLASS_BITS-1:0]*CC_BITS+:CC_BITS];
+      wire owned = owner[BO_BITS-1] && cfg[CC_VALID_BIT] && (owner[CLASS_BITS-1] == s1_family);
+      wire key_bank = key_slot && owned;
+      wire given_bank = (read_sets || write_row) && s1_mask[bank];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          s2_en[bank] <= 1'b0;
+          s2_we[bank] <= 1'b0;
+        end else begin
+          s2_en[bank] <= key_bank || given_bank || init_row;
+          s2_we[bank] <= (write_row && s1_mask[bank]) || init_row;
+        end
+      end
+
+      always @(posedge clk) begin
+        s2_key[bank] <= key_bank;
+        s2_lane[bank*LANE_BITS+:LANE_BITS] <= owner[LANE_BITS-1:0];
+        s2_given_set[bank*SET_BITS+:SET_BITS] <=
+            init_row ? s1_sets[0+:SET_BITS] : s1_sets[bank*SET_BITS+:SET_BITS];
+      end
+    end
+  endgenerate
+
+  // Cycle 2, fold per lane
+  wire [LANES*SET_BITS-1:0] fold;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_fold
+      wire [LEN_BITS-1:0] fixed_bits = s2_fixed_bits[lane*LEN_BITS+:LEN_BITS];
+      wire [TAG_BITS-1:0] fixed_mask = ~({TAG_BITS{1'b1}} >> fixed_bits);
+      wire [TAG_BITS-1:0] fixed_tag = s2_tag[lane*TAG_BITS+:TAG_BITS] & fixed_mask;
+
+      // Bank 0 does not rotate, so its hash is the plain fold
+      wtn_skew #(
+          .NUM_BANKS   (NUM_BANKS),
+          .SET_BITS    (SET_BITS),
+          .WAYS        (WAYS),
+          .V4_BITS     (V4_BITS),
+          .V6_BITS     (V6_BITS),
+          .VRF_BITS    (VRF_BITS),
+          .NH_BITS     (NH_BITS),
+          .OVF_DEPTH   (OVF_DEPTH),
+          .REPAIR_DEPTH(REPAIR_DEPTH)
+      ) u_fold (
+          .bank     ({BANK_BITS{1'b0}}),
+          .kind     (s2_kind[lane*2+:2]),
+          .vrf      (s2_vrf),
+          .fixed_tag(fixed_tag),
+          .hash     (fold[lane*SET_BITS+:SET_BITS])
+      );
+    end
+  endgenerate
+
+  // Cycle 2, per bank. The rotation for a fixed bank is wiring, and matches
+  // wtn_skew with that bank number.
+  genvar column;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank_set
+      localparam REVERSED = (bank >= SET_BITS);
+      localparam AMOUNT = REVERSED ? bank - SET_BITS : bank;
+
+      wire [LANE_BITS-1:0] lane_select = s2_lane[bank*LANE_BITS+:LANE_BITS];
+      wire [ SET_BITS-1:0] lane_fold = fold[lane_select*SET_BITS+:SET_BITS];
+      wire [ SET_BITS-1:0] lane_index = s2_index[lane_select*SET_BITS+:SET_BITS];
+      wire [ SET_BITS-1:0] source;
+      wire [ SET_BITS-1:0] hash;
+
+      for (column = 0; column < SET_BITS; column = column + 1) begin : g_column
+        assign source[column] = REVERSED ? lane_fold[SET_BITS-1-column] : lane_fold[column];
+        assign hash[(column+AMOUNT)%SET_BITS] = source[column];
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          s3_en[bank] <= 1'b0;
+          s3_we[bank] <= 1'b0;
+        end else begin
+          s3_en[bank] <= s2_en[bank];
+          s3_we[bank] <= s2_we[bank];
+        end
+      end
+
+      always @(posedge clk) begin
+        s3_set[bank*SET_BITS+:SET_BITS] <=
+            s2_key[bank] ? lane_index ^ hash : s2_given_set[bank*SET_BITS+:SET_BITS];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    s3_class_tag <= s2_tag;
+  end
+
+endmodule
