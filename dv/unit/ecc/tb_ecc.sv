@@ -1,0 +1,1186 @@
+// wtn_ecc unit testbench against a slot scheduler and a behavioural memory
+module tb_ecc #(
+    parameter NUM_BANKS    = 16,
+    parameter SET_BITS     = 12,
+    parameter WAYS         = 4,
+    parameter V4_BITS      = 32,
+    parameter V6_BITS      = 128,
+    parameter VRF_BITS     = 10,
+    parameter NH_BITS      = 20,
+    parameter OVF_DEPTH    = 128,
+    parameter REPAIR_DEPTH = 4
+);
+  `include "wtn_defs.vh"
+
+  localparam int WATCHDOG_CYCLES = 1000000;
+  localparam int REPAIR_BOUND = 4096;
+  localparam int NO_GRANT = 0;
+  localparam int ECC_GRANT = 1;
+  localparam int OTHER_GRANT = 2;
+  localparam int SEARCH_OFF = 0;
+  localparam int SEARCH_FULL = 1;
+  localparam int FBANK_DEF = NUM_BANKS;
+
+  // Slot in flight, with the reads it made at cycle 3
+  typedef struct {
+    bit valid;
+    bit search;
+    bit [AGENT_BITS-1:0] agent;
+    bit [MOP_BITS-1:0] op;
+    bit last;
+    logic [MQ_BITS-1:0] data;
+    logic [NUM_BANKS*SET_BITS-1:0] sets;
+    bit def_on;
+    bit def_family;
+    bit [VRF_BITS-1:0] def_vrf;
+    logic [NUM_BANKS-1:0] rpt_valid;
+    logic [NUM_BANKS*WAYS-1:0] rpt_corr;
+    logic [NUM_BANKS*WAYS-1:0] rpt_unc;
+    bit def_rpt_valid;
+    bit def_rpt_family;
+    bit [VRF_BITS-1:0] def_rpt_vrf;
+    bit [1:0] def_rpt_err;
+    logic [MR_BITS-1:0] rsp;
+  } slot_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic ecc_mq_valid;
+  logic ecc_mq_ready;
+  logic ecc_mq_last;
+  logic [MQ_BITS-1:0] ecc_mq_data;
+  logic mrsp_valid;
+  logic [AGENT_BITS-1:0] mrsp_agent;
+  logic [MOP_BITS-1:0] mrsp_op;
+  logic [MR_BITS-1:0] mrsp_data;
+  logic [NUM_BANKS-1:0] s7_rpt_valid;
+  logic [NUM_BANKS*WAYS-1:0] s7_rpt_corr;
+  logic [NUM_BANKS*WAYS-1:0] s7_rpt_unc;
+  logic [NUM_BANKS*SET_BITS-1:0] s7_rpt_sets;
+  logic def_rpt_valid;
+  logic def_rpt_family;
+  logic [VRF_BITS-1:0] def_rpt_vrf;
+  logic [1:0] def_rpt_err;
+  logic s3_valid;
+  logic s3_search;
+  logic [MOP_BITS-1:0] s3_op;
+  logic [NUM_BANKS-1:0] s3_mask;
+  logic [SET_BITS-1:0] s3_set;
+  logic [WAYS-1:0] s3_raw;
+  logic s3_family;
+  logic [VRF_BITS-1:0] s3_vrf;
+  logic clear_req = 1'b0;
+  logic [31:0] scrub_rate = 32'd0;
+  logic fault_pop = 1'b0;
+  logic init_done;
+  logic sweeping;
+  logic fault_valid;
+  logic [4:0] fault_bank;
+  logic [7:0] fault_way;
+  logic [15:0] fault_set;
+  logic [4:0] fault_count;
+  logic [15:0] fault_lost;
+  logic fault_overflow;
+  logic report_dropped;
+  logic cnt_dropped;
+  logic cnt_scrub_pass;
+  logic cnt_repair;
+
+  wtn_ecc #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ecc_mq_valid  (ecc_mq_valid),
+      .ecc_mq_ready  (ecc_mq_ready),
+      .ecc_mq_last   (ecc_mq_last),
+      .ecc_mq_data   (ecc_mq_data),
+      .mrsp_valid    (mrsp_valid),
+      .mrsp_agent    (mrsp_agent),
+      .mrsp_op       (mrsp_op),
+      .mrsp_data     (mrsp_data),
+      .s7_rpt_valid  (s7_rpt_valid),
+      .s7_rpt_corr   (s7_rpt_corr),
+      .s7_rpt_unc    (s7_rpt_unc),
+      .s7_rpt_sets   (s7_rpt_sets),
+      .def_rpt_valid (def_rpt_valid),
+      .def_rpt_family(def_rpt_family),
+      .def_rpt_vrf   (def_rpt_vrf),
+      .def_rpt_err   (def_rpt_err),
+      .s3_valid      (s3_valid),
+      .s3_search     (s3_search),
+      .s3_op         (s3_op),
+      .s3_mask       (s3_mask),
+      .s3_set        (s3_set),
+      .s3_raw        (s3_raw),
+      .s3_family     (s3_family),
+      .s3_vrf        (s3_vrf),
+      .clear_req     (clear_req),
+      .scrub_rate    (scrub_rate),
+      .fault_pop     (fault_pop),
+      .init_done     (init_done),
+      .sweeping      (sweeping),
+      .fault_valid   (fault_valid),
+      .fault_bank    (fault_bank),
+      .fault_way     (fault_way),
+      .fault_set     (fault_set),
+      .fault_count   (fault_count),
+      .fault_lost    (fault_lost),
+      .fault_overflow(fault_overflow),
+      .report_dropped(report_dropped),
+      .cnt_dropped   (cnt_dropped),
+      .cnt_scrub_pass(cnt_scrub_pass),
+      .cnt_repair    (cnt_repair)
+  );
+
+  // Memory model
+  logic [63:0] mem_data[NUM_BANKS][SETS][WAYS];
+  logic [7:0] mem_check[NUM_BANKS][SETS][WAYS];
+  bit [1:0] mem_err[NUM_BANKS][SETS][WAYS];
+  bit def_valid[2][VRFS];
+  bit [NH_BITS-1:0] def_nh[2][VRFS];
+  bit [1:0] def_err[2][VRFS];
+
+  // Scoreboard
+  int errors = 0;
+  int checks = 0;
+  int cycle = 0;
+  int init_rows[SETS];
+  int init_defs[SETS];
+  int ovf_clears = 0;
+  int last_clear_issue = -1;
+  int repair_reads[string];
+  int repair_writes[string];
+  int first_report[string];
+  int worst_repair = 0;
+  int def_writes = 0;
+  int nops = 0;
+  int repair_events = 0;
+  int drop_events = 0;
+  int drop_irq_events = 0;
+  int overflow_events = 0;
+  int pass_events = 0;
+  int scrub_times[$];
+  int scrub_sets[$];
+  int init_done_rise = -1;
+  bit reset_seen = 1'b0;
+
+  // Scheduler model
+  int grant = NO_GRANT;
+  int since_maint = 0;
+  int search_mode = SEARCH_OFF;
+  logic [NUM_BANKS*SET_BITS-1:0] search_sets;
+  bit search_random = 1'b1;
+  bit search_def_on = 1'b0;
+  bit storm = 1'b0;
+  logic [NUM_BANKS-1:0] search_fixed = '0;
+  bit search_def_family = 1'b0;
+  bit [VRF_BITS-1:0] search_def_vrf = '0;
+  slot_t other_ops[$];
+  slot_t pipe[1:7];
+  bit search_waiting;
+  bit ecc_can;
+  bit other_can;
+  bit maint_slot;
+
+  function automatic string row_key(int bank, int set);
+    return $sformatf("%0d/%0d", bank, set);
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    $error("%0d: %s", cycle, message);
+  endtask
+
+  task automatic check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endtask
+
+  always_comb begin
+    search_waiting = (search_mode != SEARCH_OFF) && init_done && !sweeping;
+    ecc_can = ecc_mq_valid && (grant == ECC_GRANT || grant == NO_GRANT);
+    other_can = (other_ops.size() != 0) && (grant == OTHER_GRANT || (grant == NO_GRANT && !ecc_mq_valid));
+    maint_slot = (ecc_can || other_can) && (!search_waiting || since_maint >= MAINT_PERIOD - 1);
+    ecc_mq_ready = maint_slot && ecc_can;
+  end
+
+  // Cycle-3 snoop and cycle-7 outputs from the slots in flight
+  always_comb begin
+    s3_valid = pipe[3].valid;
+    s3_search = pipe[3].search;
+    s3_op = pipe[3].op;
+    s3_mask = pipe[3].data[MQ_MASK_LSB+:NUM_BANKS];
+    s3_set = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (pipe[3].data[MQ_MASK_LSB+bank])
+        s3_set = pipe[3].data[MQ_SETS_LSB+bank*SET_BITS+:SET_BITS];
+    end
+    s3_raw = pipe[3].data[MQ_RAW_LSB+:WAYS];
+    s3_family = pipe[3].data[MQ_FAMILY_LSB];
+    s3_vrf = pipe[3].data[MQ_VRF_LSB+:VRF_BITS];
+    mrsp_valid = pipe[7].valid && !pipe[7].search;
+    mrsp_agent = pipe[7].agent;
+    mrsp_op = pipe[7].op;
+    mrsp_data = pipe[7].rsp;
+    s7_rpt_valid = pipe[7].valid ? pipe[7].rpt_valid : '0;
+    s7_rpt_corr = pipe[7].rpt_corr;
+    s7_rpt_unc = pipe[7].rpt_unc;
+    s7_rpt_sets = pipe[7].sets;
+    def_rpt_valid = pipe[7].valid && pipe[7].def_rpt_valid;
+    def_rpt_family = pipe[7].def_rpt_family;
+    def_rpt_vrf = pipe[7].def_rpt_vrf;
+    def_rpt_err = pipe[7].def_rpt_err;
+  end
+
+  // Read one bank row into the report and the response
+  task automatic read_row(inout slot_t slot, input int bank, input int set);
+    for (int way = 0; way < WAYS; way++) begin
+      int position = (bank * WAYS + way) * MR_WAY_BITS;
+      slot.rsp[position+MR_WAY_DATA_LSB+:64] = mem_data[bank][set][way];
+      slot.rsp[position+MR_WAY_CHK_LSB+:8] = mem_check[bank][set][way];
+      slot.rsp[position+MR_WAY_ERR_LSB+:2] = mem_err[bank][set][way];
+      slot.rpt_corr[bank*WAYS+way] = (mem_err[bank][set][way] == ERR_CORR);
+      slot.rpt_unc[bank*WAYS+way] = (mem_err[bank][set][way] == ERR_UNC);
+    end
+    slot.rsp[MR_READ_LSB+bank] = 1'b1;
+    slot.rpt_valid[bank] = |(slot.rpt_corr[bank*WAYS+:WAYS] | slot.rpt_unc[bank*WAYS+:WAYS]);
+    slot.sets[bank*SET_BITS+:SET_BITS] = set[SET_BITS-1:0];
+    if (slot.rpt_valid[bank] && !first_report.exists(row_key(bank, set))) begin
+      first_report[row_key(bank, set)] = cycle + 4;
+    end
+  endtask
+
+  task automatic read_default(inout slot_t slot, input int family, input int vrf);
+    slot.rsp[MR_DEF_VALID] = def_valid[family][vrf];
+    slot.rsp[MR_DEF_NH_LSB+:NH_BITS] = def_nh[family][vrf];
+    slot.rsp[MR_DEF_ERR_LSB+:2] = def_err[family][vrf];
+    if (def_err[family][vrf] != ERR_NONE && !slot.def_rpt_valid) begin
+      slot.def_rpt_valid = 1'b1;
+      slot.def_rpt_family = family[0];
+      slot.def_rpt_vrf = vrf[VRF_BITS-1:0];
+      slot.def_rpt_err = def_err[family][vrf];
+    end
+  endtask
+
+  // Cycle 3: the slot's reads and writes against the model
+  task automatic execute(inout slot_t slot);
+    int set;
+    int bank;
+    slot.rpt_valid = '0;
+    slot.rpt_corr = '0;
+    slot.rpt_unc = '0;
+    slot.rsp = '0;
+    slot.def_rpt_valid = 1'b0;
+    if (slot.search) begin
+      if (storm) mem_err[0][int'(slot.sets[0+:SET_BITS])][0] = ERR_CORR;
+      for (bank = 0; bank < NUM_BANKS; bank++) begin
+        read_row(slot, bank, int'(slot.sets[bank*SET_BITS+:SET_BITS]));
+      end
+      if (slot.def_on) begin
+        read_default(slot, slot.def_family, slot.def_vrf);
+      end
+      return;
+    end
+    set = int'(slot.data[MQ_SETS_LSB+:SET_BITS]);
+    case (slot.op)
+      MOP_INIT_ROW: begin
+        for (bank = 0; bank < NUM_BANKS; bank++) begin
+          first_report.delete(row_key(bank, set));
+          for (int way = 0; way < WAYS; way++) begin
+            mem_data[bank][set][way]  = '0;
+            mem_check[bank][set][way] = '0;
+            mem_err[bank][set][way]   = ERR_NONE;
+          end
+        end
+        if (slot.data[MQ_INITDEF_LSB] && set < VRFS) begin
+          for (int family = 0; family < 2; family++) begin
+            def_valid[family][set] = 1'b0;
+            def_nh[family][set] = '0;
+            def_err[family][set] = ERR_NONE;
+          end
+        end
+      end
+      MOP_READ_SETS: begin
+        slot.sets = slot.data[MQ_SETS_LSB+:NUM_BANKS*SET_BITS];
+        for (bank = 0; bank < NUM_BANKS; bank++) begin
+          if (slot.data[MQ_MASK_LSB+bank]) begin
+            read_row(slot, bank, int'(slot.data[MQ_SETS_LSB+bank*SET_BITS+:SET_BITS]));
+          end
+        end
+        for (int family = 0; family < 2; family++) begin
+          read_default(slot, family, set % VRFS);
+        end
+      end
+      MOP_WRITE_ROW: begin
+        bank = -1;
+        for (int index = 0; index < NUM_BANKS; index++) begin
+          if (slot.data[MQ_MASK_LSB+index]) begin
+            check(bank < 0, "WRITE_ROW mask is not one-hot");
+            bank = index;
+          end
+        end
+        set = int'(slot.data[MQ_SETS_LSB+bank*SET_BITS+:SET_BITS]);
+        for (int way = 0; way < WAYS; way++) begin
+          logic [71:0] word = slot.data[MQ_ROW_LSB+way*SLOT_BITS+:SLOT_BITS];
+          check(slot.data[MQ_OLDV_LSB+way] === mem_data[bank][set][way][SLOT_VALID_BIT], $sformatf(
+                "old_valid of %s way %0d", row_key(bank, set), way));
+          if (slot.data[MQ_RAW_LSB+way]) begin
+            check(
+                mem_err[bank][set][way] == ERR_UNC && word === {mem_check[bank][set][way],
+                  mem_data[bank][set][way]},
+                $sformatf(
+                "raw write of %s way %0d is not the poisoned word", row_key(bank, set), way));
+          end else begin
+            if (slot.agent == AGENT_ECC) begin
+              check(mem_err[bank][set][way] != ERR_UNC && word[63:0] === mem_data[bank][set][way],
+                    $sformatf("repair of %s way %0d writes wrong data", row_key(bank, set), way));
+            end
+            if (slot.agent != AGENT_ECC) first_report.delete(row_key(bank, set));
+            mem_data[bank][set][way]  = word[63:0];
+            mem_check[bank][set][way] = '0;
+            mem_err[bank][set][way]   = ERR_NONE;
+          end
+        end
+      end
+      MOP_DEF_READ: begin
+        read_default(slot, slot.data[MQ_FAMILY_LSB], int'(slot.data[MQ_VRF_LSB+:VRF_BITS]));
+      end
+      MOP_DEF_WRITE: begin
+        int family = slot.data[MQ_FAMILY_LSB];
+        int vrf = int'(slot.data[MQ_VRF_LSB+:VRF_BITS]);
+        if (slot.agent == AGENT_ECC) begin
+          check(
+              def_err[family][vrf] == ERR_CORR &&
+                slot.data[MQ_EVALID_LSB] == def_valid[family][vrf] &&
+                slot.data[MQ_NH_LSB+:NH_BITS] == def_nh[family][vrf],
+              $sformatf("default repair of %0d/%0d", family, vrf));
+        end
+        def_valid[family][vrf] = slot.data[MQ_EVALID_LSB];
+        def_nh[family][vrf] = slot.data[MQ_NH_LSB+:NH_BITS];
+        def_err[family][vrf] = ERR_NONE;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Bookkeeping of the operations we issue
+  task automatic record_ecc(slot_t slot);
+    int set = int'(slot.data[MQ_SETS_LSB+:SET_BITS]);
+    int bank = 0;
+    for (int index = 0; index < NUM_BANKS; index++) begin
+      if (slot.data[MQ_MASK_LSB+index]) bank = index;
+    end
+    case (slot.op)
+      MOP_INIT_ROW: begin
+        init_rows[set]++;
+        if (slot.data[MQ_INITDEF_LSB]) init_defs[set]++;
+        check(!slot.last, "INIT_ROW marked last");
+        check(sweeping, "INIT_ROW while sweeping is low");
+      end
+      MOP_OVF_CLEAR: begin
+        ovf_clears++;
+        last_clear_issue = cycle;
+        check(slot.last, "OVF_CLEAR not last");
+      end
+      MOP_READ_SETS: begin
+        if (slot.last) begin
+          check(&slot.data[MQ_MASK_LSB+:NUM_BANKS], "scrub read mask not all ones");
+          scrub_times.push_back(cycle);
+          scrub_sets.push_back(set);
+        end else begin
+          check($onehot(slot.data[MQ_MASK_LSB+:NUM_BANKS]), "repair read mask not one-hot");
+          repair_reads[row_key(bank, set)]++;
+        end
+      end
+      MOP_WRITE_ROW: begin
+        string key = row_key(bank, set);
+        check(slot.last, "repair WRITE_ROW not last");
+        repair_writes[key]++;
+        if (first_report.exists(key)) begin
+          if (cycle + 3 - first_report[key] > worst_repair) begin
+            worst_repair = cycle + 3 - first_report[key];
+          end
+          first_report.delete(key);
+        end
+      end
+      MOP_DEF_WRITE: begin
+        def_writes++;
+        check(slot.last, "DEF_WRITE not last");
+      end
+      MOP_NOP: begin
+        nops++;
+        check(slot.last, "NOP not last");
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Slot issue and pipeline advance
+  always @(posedge clk) begin
+    slot_t issued;
+    slot_t at_three;
+    cycle <= cycle + 1;
+    issued = '{default: '0};
+    if (!rst_n) begin
+      grant <= NO_GRANT;
+      since_maint <= 0;
+      other_ops.delete();
+    end else if (maint_slot) begin
+      since_maint <= 0;
+      issued.valid = 1'b1;
+      if (ecc_can) begin
+        issued.agent = AGENT_ECC;
+        issued.op = ecc_mq_data[MQ_OP_LSB+:MOP_BITS];
+        issued.last = ecc_mq_last;
+        issued.data = ecc_mq_data;
+        grant <= ecc_mq_last ? NO_GRANT : ECC_GRANT;
+        record_ecc(issued);
+        if ($test$plusargs("trace"))
+          $display(
+              "%0d issue op %0d set %0d last %0d",
+              cycle,
+              issued.op,
+              issued.data[MQ_SETS_LSB+:SET_BITS],
+              issued.last
+          );
+      end else begin
+        issued = other_ops.pop_front();
+        grant <= issued.last ? NO_GRANT : OTHER_GRANT;
+      end
+    end else begin
+      since_maint <= since_maint + 1;
+      if (search_waiting) begin
+        issued.valid  = 1'b1;
+        issued.search = 1'b1;
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          issued.sets[bank*SET_BITS+:SET_BITS] =
+              search_random && !search_fixed[bank] ? SET_BITS'($urandom) :
+              search_sets[bank*SET_BITS+:SET_BITS];
+        end
+        issued.def_on = search_def_on;
+        issued.def_family = search_def_family;
+        issued.def_vrf = search_def_vrf;
+      end
+    end
+    for (int stage = 7; stage > 1; stage--) begin
+      pipe[stage] <= pipe[stage-1];
+    end
+    if (pipe[3].valid) begin
+      at_three = pipe[3];
+      execute(at_three);
+      pipe[4] <= at_three;
+    end
+    pipe[1] <= issued;
+    if (!rst_n) begin
+      for (int stage = 1; stage <= 7; stage++) pipe[stage] <= '{default: '0};
+    end
+  end
+
+  // Event counters and init_done timing
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cnt_repair) repair_events++;
+      if (cnt_dropped) drop_events++;
+      if (report_dropped) drop_irq_events++;
+      if (fault_overflow) overflow_events++;
+      if (cnt_scrub_pass) pass_events++;
+    end
+    if (reset_seen) begin
+      check(!ecc_mq_valid, "request valid during reset");
+    end
+    reset_seen <= !rst_n;
+  end
+
+  always @(posedge init_done) init_done_rise = cycle;
+
+  initial begin
+    #1;
+    repeat (WATCHDOG_CYCLES) @(negedge clk);
+    $fatal(1, "watchdog expired at cycle %0d", cycle);
+  end
+
+  // Stimulus helpers
+  task automatic step(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic logic [63:0] random_entry();
+    return {1'b1, 3'(TYPE_V4), 28'($urandom), 32'($urandom)};
+  endfunction
+
+  task automatic fill_memory();
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          mem_data[bank][set][way]  = {$urandom, $urandom};
+          mem_check[bank][set][way] = 8'($urandom);
+          mem_err[bank][set][way]   = 2'($urandom_range(0, 2));
+        end
+      end
+    end
+    for (int family = 0; family < 2; family++) begin
+      for (int vrf = 0; vrf < VRFS; vrf++) begin
+        def_valid[family][vrf] = 1'($urandom);
+        def_nh[family][vrf] = NH_BITS'($urandom);
+        def_err[family][vrf] = 2'($urandom_range(0, 2));
+      end
+    end
+  endtask
+
+  task automatic put_row(int bank, int set);
+    for (int way = 0; way < WAYS; way++) begin
+      mem_data[bank][set][way]  = random_entry();
+      mem_check[bank][set][way] = 8'($urandom);
+      mem_err[bank][set][way]   = ERR_NONE;
+    end
+  endtask
+
+  task automatic wait_idle(int cycles);
+    int quiet = 0;
+    int guard = 0;
+    while (quiet < cycles && guard < 100000) begin
+      @(negedge clk);
+      guard++;
+      quiet = (ecc_mq_valid || grant != NO_GRANT) ? 0 : quiet + 1;
+    end
+    check(quiet >= cycles, "ECC agent never went idle");
+  endtask
+
+  // One search reading the given set in one bank and random sets elsewhere
+  task automatic search_rows(int bank, int set, int count);
+    search_random = 1'b0;
+    for (int index = 0; index < NUM_BANKS; index++) begin
+      search_sets[index*SET_BITS+:SET_BITS] = '0;
+    end
+    search_sets[bank*SET_BITS+:SET_BITS] = SET_BITS'(set);
+    search_mode = SEARCH_FULL;
+    step(count);
+    search_mode   = SEARCH_OFF;
+    search_random = 1'b1;
+  endtask
+
+  task automatic other_write_row(int bank, int set, int way);
+    slot_t slot = '{default: '0};
+    slot.valid = 1'b1;
+    slot.agent = AGENT_DEL;
+    slot.op = MOP_WRITE_ROW;
+    slot.last = 1'b1;
+    slot.data[MQ_OP_LSB+:MOP_BITS] = MOP_WRITE_ROW;
+    slot.data[MQ_MASK_LSB+bank] = 1'b1;
+    slot.data[MQ_SETS_LSB+bank*SET_BITS+:SET_BITS] = SET_BITS'(set);
+    for (int index = 0; index < WAYS; index++) begin
+      slot.data[MQ_ROW_LSB+index*SLOT_BITS+:SLOT_BITS] = {
+        mem_check[bank][set][index], mem_data[bank][set][index]
+      };
+      slot.data[MQ_RAW_LSB+index] = (mem_err[bank][set][index] == ERR_UNC) && index != way;
+      slot.data[MQ_OLDV_LSB+index] = mem_data[bank][set][index][SLOT_VALID_BIT];
+    end
+    slot.data[MQ_ROW_LSB+way*SLOT_BITS+:64] = random_entry();
+    other_ops.push_back(slot);
+  endtask
+
+  task automatic other_write_default(int family, int vrf);
+    slot_t slot = '{default: '0};
+    slot.valid = 1'b1;
+    slot.agent = AGENT_CSR;
+    slot.op = MOP_DEF_WRITE;
+    slot.last = 1'b1;
+    slot.data[MQ_OP_LSB+:MOP_BITS] = MOP_DEF_WRITE;
+    slot.data[MQ_FAMILY_LSB] = family[0];
+    slot.data[MQ_VRF_LSB+:VRF_BITS] = VRF_BITS'(vrf);
+    slot.data[MQ_EVALID_LSB] = 1'b1;
+    slot.data[MQ_NH_LSB+:NH_BITS] = NH_BITS'(vrf + 5);
+    other_ops.push_back(slot);
+  endtask
+
+  task automatic pop_fault();
+    @(negedge clk);
+    fault_pop = 1'b1;
+    @(negedge clk);
+    fault_pop = 1'b0;
+  endtask
+
+  function automatic int reads_of(int bank, int set);
+    return repair_reads.exists(row_key(bank, set)) ? repair_reads[row_key(bank, set)] : 0;
+  endfunction
+
+  function automatic int writes_of(int bank, int set);
+    return repair_writes.exists(row_key(bank, set)) ? repair_writes[row_key(bank, set)] : 0;
+  endfunction
+
+  // Init sweep: every set once, then OVF_CLEAR and init_done 4 cycles later
+  task automatic test_init(bit with_defaults);
+    int guard = 0;
+    while (!init_done && guard < SETS * 4 + 100) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(init_done, "init sweep never ended");
+    for (int set = 0; set < SETS; set++) begin
+      check(init_rows[set] == 1, $sformatf("set %0d written %0d times", set, init_rows[set]));
+      check(init_defs[set] == (with_defaults ? 1 : 0), $sformatf("set %0d initdef count", set));
+    end
+    check(ovf_clears == 1, "OVF_CLEAR count");
+    check(init_done_rise == last_clear_issue + 4, $sformatf(
+          "init_done rose at %0d, OVF_CLEAR issued at %0d", init_done_rise, last_clear_issue));
+    check(!sweeping, "sweeping still high");
+    check(guard <= SETS + 8, $sformatf("sweep took %0d cycles", guard));
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int set = 0; set < SETS; set++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          if (mem_err[bank][set][way] != ERR_NONE || mem_data[bank][set][way] != 0) begin
+            fail($sformatf("row %s not clean after the sweep", row_key(bank, set)));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Single-bit rows in one bank and across banks, one with a poisoned way too
+  task automatic test_repair();
+    int bank_last = NUM_BANKS - 1;
+    int rows = 0;
+    int events_before = repair_events;
+    for (int set = 1; set <= 3; set++) begin
+      put_row(0, set);
+      mem_err[0][set][set%WAYS] = ERR_CORR;
+      search_rows(0, set, 1);
+      rows++;
+    end
+    for (int bank = 1; bank < NUM_BANKS; bank++) begin
+      put_row(bank, 2);
+      mem_err[bank][2][WAYS-1] = ERR_CORR;
+      rows++;
+    end
+    put_row(bank_last, 4);
+    mem_err[bank_last][4][0] = ERR_CORR;
+    mem_err[bank_last][4][1] = ERR_UNC;
+    search_random = 1'b0;
+    search_sets = '0;
+    for (int bank = 1; bank < NUM_BANKS; bank++) search_sets[bank*SET_BITS+:SET_BITS] = 2;
+    search_mode = SEARCH_FULL;
+    step(1);
+    search_sets[bank_last*SET_BITS+:SET_BITS] = 4;
+    step(1);
+    search_mode   = SEARCH_OFF;
+    search_random = 1'b1;
+    rows++;
+
+    // Saturating load with random sets while the repairs run
+    search_mode = SEARCH_FULL;
+    step(REPAIR_BOUND);
+    search_mode = SEARCH_OFF;
+    wait_idle(20);
+
+    for (int set = 1; set <= 3; set++) begin
+      check(writes_of(0, set) == 1, $sformatf(
+            "row 0/%0d rewritten %0d times", set, writes_of(0, set)));
+      check(mem_err[0][set][set%WAYS] == ERR_NONE, $sformatf("row 0/%0d not corrected", set));
+    end
+    for (int bank = 1; bank < NUM_BANKS; bank++) begin
+      check(writes_of(bank, 2) == 1, $sformatf(
+            "row %0d/2 rewritten %0d times", bank, writes_of(bank, 2)));
+      check(mem_err[bank][2][WAYS-1] == ERR_NONE, $sformatf("row %0d/2 not corrected", bank));
+    end
+    check(writes_of(bank_last, 4) == 1, "mixed row not rewritten once");
+    check(mem_err[bank_last][4][0] == ERR_NONE, "mixed row correctable way not corrected");
+    check(mem_err[bank_last][4][1] == ERR_UNC, "mixed row poisoned way lost");
+    check(fault_valid && fault_bank == bank_last && fault_set == 4 && fault_way == 1, $sformatf(
+          "fault head %0d/%0d/%0d", fault_bank, fault_set, fault_way));
+    check(fault_count == 1, $sformatf("fault count %0d after the mixed row", fault_count));
+    check(repair_events - events_before == rows, $sformatf(
+          "%0d repair events for %0d rows", repair_events - events_before, rows));
+    check(worst_repair <= REPAIR_BOUND, $sformatf("repair took %0d cycles", worst_repair));
+    $display("ecc: worst repair time at saturating search load %0d cycles", worst_repair);
+    pop_fault();
+    check(fault_count == 0, "fault queue not empty after the pop");
+  endtask
+
+  // Every queue filled by one burst of searches at saturating load
+  task automatic test_backlog();
+    int drops_before = drop_events;
+    worst_repair = 0;
+    for (int row = 0; row < REPAIR_DEPTH; row++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        put_row(bank, SETS - 1 - row);
+        mem_err[bank][SETS-1-row][row%WAYS] = ERR_CORR;
+      end
+      def_valid[row%2][row%VRFS] = 1'b1;
+      def_nh[row%2][row%VRFS] = NH_BITS'(row + 1);
+      def_err[row%2][row%VRFS] = ERR_CORR;
+    end
+    def_writes = 0;
+    search_random = 1'b0;
+    search_def_on = 1'b1;
+    search_mode = SEARCH_FULL;
+    for (int row = 0; row < REPAIR_DEPTH; row++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        search_sets[bank*SET_BITS+:SET_BITS] = SET_BITS'(SETS - 1 - row);
+      end
+      search_def_family = row[0];
+      search_def_vrf = VRF_BITS'(row % VRFS);
+      step(1);
+    end
+    search_def_on = 1'b0;
+    search_random = 1'b1;
+    step(REPAIR_BOUND);
+    search_mode = SEARCH_OFF;
+    wait_idle(20);
+    for (int row = 0; row < REPAIR_DEPTH; row++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        check(mem_err[bank][SETS-1-row][row%WAYS] == ERR_NONE, $sformatf(
+              "backlog row %s not repaired", row_key(bank, SETS - 1 - row)));
+      end
+      check(def_err[row%2][row%VRFS] == ERR_NONE, "backlog default entry not repaired");
+    end
+    check(drop_events == drops_before, "report dropped with room in its queue");
+    check(worst_repair <= REPAIR_BOUND, $sformatf("backlog repair took %0d cycles", worst_repair));
+    $display("ecc: worst repair time with every queue full at saturating load %0d cycles",
+             worst_repair);
+  endtask
+
+  // Bank 0 keeps finding new errors; a row in the last bank must still get its turn
+  task automatic test_fairness();
+    int victim_set = 1;
+    int guard = 0;
+    int writes_before;
+    put_row(NUM_BANKS - 1, victim_set);
+    mem_err[NUM_BANKS-1][victim_set][0] = ERR_CORR;
+    writes_before = writes_of(NUM_BANKS - 1, victim_set);
+    search_sets = '0;
+    search_fixed[NUM_BANKS-1] = 1'b1;
+    storm = 1'b1;
+    search_mode = SEARCH_FULL;
+    step(200);
+    search_sets[(NUM_BANKS-1)*SET_BITS+:SET_BITS] = SET_BITS'(victim_set);
+    step(1);
+    search_sets = '0;
+    while (writes_of(
+        NUM_BANKS - 1, victim_set
+    ) == writes_before && guard < REPAIR_BOUND) begin
+      step(1);
+      guard++;
+    end
+    storm = 1'b0;
+    search_fixed = '0;
+    search_mode = SEARCH_OFF;
+    wait_idle(20);
+
+    // Rows whose reports were dropped in the storm are cleaned by backdoor
+    for (int set = 0; set < SETS; set++) begin
+      if (mem_err[0][set][0] == ERR_CORR) mem_err[0][set][0] = ERR_NONE;
+    end
+    check(writes_of(NUM_BANKS - 1, victim_set) > writes_before,
+          "last bank starved by a storm of errors in bank 0");
+    check(guard <= (NUM_BANKS + 1) * REPAIR_DEPTH * 2 * MAINT_PERIOD + 4 * MAINT_PERIOD, $sformatf(
+          "last bank waited %0d cycles during the storm", guard));
+    $display("ecc: repair wait during an error storm in another bank %0d cycles", guard);
+  endtask
+
+  // A hot row reported by every search is repaired once
+  task automatic test_duplicates();
+    put_row(1 % NUM_BANKS, 5);
+    mem_err[1%NUM_BANKS][5][0] = ERR_CORR;
+    search_rows(1 % NUM_BANKS, 5, 600);
+    wait_idle(20);
+    check(reads_of(1 % NUM_BANKS, 5) == 1, $sformatf(
+          "hot row read %0d times by repair", reads_of(1 % NUM_BANKS, 5)));
+    check(writes_of(1 % NUM_BANKS, 5) == 1, "hot row not rewritten once");
+  endtask
+
+  // More rows than the queue holds, reported faster than repair can drain
+  task automatic test_drops();
+    int count = REPAIR_DEPTH + 3;
+    int drops_before = drop_events;
+    int repaired = 0;
+    int dropped;
+    int writes_before[$];
+    for (int index = 0; index < count; index++) begin
+      writes_before.push_back(writes_of(0, SETS - 1 - index));
+      put_row(0, SETS - 1 - index);
+      mem_err[0][SETS-1-index][0] = ERR_CORR;
+    end
+    search_random = 1'b0;
+    search_sets   = '0;
+    search_mode   = SEARCH_FULL;
+    for (int index = 0; index < count; index++) begin
+      search_sets[0+:SET_BITS] = SET_BITS'(SETS - 1 - index);
+      step(1);
+    end
+    search_mode   = SEARCH_OFF;
+    search_random = 1'b1;
+    wait_idle(40);
+    for (int index = 0; index < count; index++) begin
+      repaired += (writes_of(0, SETS - 1 - index) != writes_before[index]);
+    end
+    dropped = drop_events - drops_before;
+    check(dropped >= 1, "no report was dropped");
+    check(repaired + dropped == count, $sformatf(
+          "%0d repaired and %0d dropped of %0d", repaired, dropped, count));
+    check(drop_irq_events == drop_events, "report_dropped and cnt_dropped disagree");
+
+    // A later read finds the dropped rows again
+    for (int index = 0; index < count; index++) begin
+      if (writes_of(0, SETS - 1 - index) == writes_before[index]) begin
+        search_rows(0, SETS - 1 - index, 1);
+      end
+    end
+    wait_idle(40);
+    for (int index = 0; index < count; index++) begin
+      check(mem_err[0][SETS-1-index][0] == ERR_NONE, "dropped row never repaired");
+    end
+  endtask
+
+  // Rows for the poison test, never set 0 (read by every directed search) or row 0/6
+  int pool_next = 0;
+
+  task automatic fresh_row(output int bank, output int set);
+    do begin
+      bank = NUM_BANKS - 1 - (pool_next / (SETS - 1)) % NUM_BANKS;
+      set  = SETS - 1 - pool_next % (SETS - 1);
+      pool_next++;
+    end while (bank == 0 && set == 6);
+    put_row(bank, set);
+  endtask
+
+  task automatic report_row(int bank, int set);
+    search_rows(bank, set, 1);
+    wait_idle(20);
+  endtask
+
+  // Fault queue and known-poison rules
+  task automatic test_poison();
+    int lost_before;
+    int reads_before;
+    int made = 0;
+    int fill_bank[$];
+    int fill_set[$];
+    int fill_way[$];
+    int bank_a;
+    int set_a;
+    int bank_b;
+    int set_b;
+    int bank_c;
+    int set_c;
+
+    repair_reads.delete();
+    repair_writes.delete();
+
+    // A hot double-bit row: one repair, a NOP end, one fault entry
+    put_row(0, 6);
+    mem_err[0][6][1] = ERR_UNC;
+    nops = 0;
+    search_rows(0, 6, 2000);
+    wait_idle(20);
+    check(reads_of(0, 6) == 1, $sformatf("poisoned hot row read %0d times", reads_of(0, 6)));
+    check(writes_of(0, 6) == 0, "poisoned-only row was rewritten");
+    check(nops == 1, $sformatf("%0d NOP ends", nops));
+    check(fault_count == 1 && fault_bank == 0 && fault_set == 6 && fault_way == 1,
+          "poisoned hot row not in the fault queue once");
+
+    // Removal by a re-encoding write, then the same slot goes bad again
+    other_write_row(0, 6, 1);
+    wait_idle(20);
+    check(mem_err[0][6][1] == ERR_NONE, "other agent write not applied");
+    mem_err[0][6][1] = ERR_UNC;
+    search_rows(0, 6, 50);
+    wait_idle(20);
+    check(reads_of(0, 6) == 2, "poison entry not removed by the re-encoding write");
+    check(fault_count == 1, "a queued location entered the fault queue twice");
+    pop_fault();
+    other_write_row(0, 6, 1);
+    wait_idle(20);
+
+    // Default entries: a correctable one is rewritten, an uncorrectable one faults
+    def_valid[1][1] = 1'b1;
+    def_nh[1][1] = NH_BITS'(3);
+    def_err[1][1] = ERR_CORR;
+    def_valid[0][2%VRFS] = 1'b1;
+    def_err[0][2%VRFS] = ERR_UNC;
+    def_writes = 0;
+    search_def_on = 1'b1;
+    search_def_family = 1'b1;
+    search_def_vrf = 1;
+    search_rows(0, 0, 30);
+    search_def_family = 1'b0;
+    search_def_vrf = VRF_BITS'(2 % VRFS);
+    search_rows(0, 0, 300);
+    wait_idle(20);
+    check(def_writes == 1 && def_err[1][1] == ERR_NONE, "default entry not repaired once");
+    check(fault_count == 1 && fault_bank == FBANK_DEF && fault_set == 2 % VRFS && fault_way == 0,
+          $sformatf("default fault %0d/%0d/%0d", fault_bank, fault_set, fault_way));
+    pop_fault();
+    search_rows(0, 0, 30);
+    wait_idle(20);
+    check(fault_count == 0, "poisoned default entry faulted again");
+    other_write_default(0, 2 % VRFS);
+    wait_idle(20);
+    def_err[0][2%VRFS] = ERR_UNC;
+    search_rows(0, 0, 30);
+    wait_idle(20);
+    check(fault_count == 1, "default poison not removed by DEF_WRITE");
+    pop_fault();
+    other_write_default(0, 2 % VRFS);
+    search_def_on  = 1'b0;
+    search_def_vrf = '0;
+    wait_idle(20);
+
+    // Fill the fault queue to one short of full with distinct locations
+    while (made < FAULT_DEPTH - 1) begin
+      int bank;
+      int set;
+      fresh_row(bank, set);
+      for (int way = 0; way < WAYS && made < FAULT_DEPTH - 1; way++) begin
+        mem_err[bank][set][way] = ERR_UNC;
+        fill_bank.push_back(bank);
+        fill_set.push_back(set);
+        fill_way.push_back(way);
+        made++;
+      end
+      report_row(bank, set);
+    end
+    check(fault_count == FAULT_DEPTH - 1, $sformatf("fault count %0d", fault_count));
+
+    // Four slots rewritten by another agent leave the poison list only
+    for (int index = 0; index < 4; index++) begin
+      other_write_row(fill_bank[index], fill_set[index], fill_way[index]);
+      wait_idle(20);
+    end
+    check(fault_count == FAULT_DEPTH - 1, "a write changed the fault queue");
+
+    // Two new rows queued together: the first fills the queue, the second overflows
+    fresh_row(bank_a, set_a);
+    mem_err[bank_a][set_a][0] = ERR_UNC;
+    fresh_row(bank_b, set_b);
+    mem_err[bank_b][set_b][0] = ERR_UNC;
+    lost_before = fault_lost;
+    search_random = 1'b0;
+    search_sets = '0;
+    search_sets[bank_a*SET_BITS+:SET_BITS] = SET_BITS'(set_a);
+    search_mode = SEARCH_FULL;
+    step(1);
+    search_sets = '0;
+    search_sets[bank_b*SET_BITS+:SET_BITS] = SET_BITS'(set_b);
+    step(1);
+    search_mode   = SEARCH_OFF;
+    search_random = 1'b1;
+    wait_idle(20);
+    check(fault_count == FAULT_DEPTH, "fault queue not full");
+    check(overflow_events == 1, $sformatf("%0d overflow events", overflow_events));
+    check(fault_lost == lost_before + 1, "overflow not counted in fault_lost");
+
+    // While full, an uncorrectable-only report is ignored and counted
+    reads_before = reads_of(bank_b, set_b);
+    lost_before  = fault_lost;
+    search_rows(bank_b, set_b, 20);
+    wait_idle(20);
+    check(reads_of(bank_b, set_b) == reads_before,
+          "report repaired while the fault queue was full");
+    check(fault_lost > lost_before, "ignored reports not counted");
+
+    // Room again: the slot that was not poisoned is found and queued
+    pop_fault();
+    check(fault_count == FAULT_DEPTH - 1, "pop did not free an entry");
+    report_row(bank_b, set_b);
+    check(reads_of(bank_b, set_b) == reads_before + 1, "overflowed slot was poisoned");
+    check(fault_count == FAULT_DEPTH, "overflowed slot not queued once room was made");
+    lost_before = fault_lost;
+    search_rows(bank_b, set_b, 30);
+    wait_idle(20);
+    check(reads_of(bank_b, set_b) == reads_before + 1, "slot read again after it was poisoned");
+    check(fault_lost == lost_before, "poisoned reports counted as lost");
+
+    // A full poison list with room in the fault queue also ignores new slots
+    while (fault_count != 0) pop_fault();
+    made = 0;
+    while (made < 3) begin
+      int bank;
+      int set;
+      fresh_row(bank, set);
+      for (int way = 0; way < WAYS && made < 3; way++) begin
+        mem_err[bank][set][way] = ERR_UNC;
+        made++;
+      end
+      report_row(bank, set);
+    end
+    check(fault_count == 3, $sformatf("fault count %0d before the poison list fills", fault_count));
+    fresh_row(bank_c, set_c);
+    mem_err[bank_c][set_c][WAYS-1] = ERR_UNC;
+    lost_before = fault_lost;
+    report_row(bank_c, set_c);
+    check(reads_of(bank_c, set_c) == 0, "report repaired while the poison list was full");
+    check(fault_lost == lost_before + 1, "report ignored on a full poison list not counted");
+    other_write_row(fill_bank[5], fill_set[5], fill_way[5]);
+    wait_idle(20);
+    report_row(bank_c, set_c);
+    check(reads_of(bank_c, set_c) == 1, "slot not repaired once the poison list had room");
+    check(fault_count == 4, "slot not queued once the poison list had room");
+    while (fault_count != 0) pop_fault();
+  endtask
+
+  // Scrub ticks every scrub_rate cycles at saturating search load. With no
+  // other maintenance and a rate above the slot budget, every read is issued
+  // a fixed time after its tick, so the spacing is exactly the rate.
+  task automatic test_scrub(int rate);
+    int start;
+    int passes_before = pass_events;
+    int guard = 0;
+    scrub_times.delete();
+    scrub_sets.delete();
+    search_random = 1'b0;
+    search_sets   = '0;
+    search_mode   = SEARCH_FULL;
+    @(negedge clk);
+    scrub_rate = rate;
+    start = cycle;
+    while (scrub_times.size() < SETS + 2 && guard < rate * (SETS + 4)) begin
+      @(negedge clk);
+      guard++;
+    end
+    search_mode = SEARCH_OFF;
+    check(scrub_times.size() >= SETS + 1, $sformatf("%0d scrub reads", scrub_times.size()));
+    for (int index = 1; index < scrub_times.size(); index++) begin
+      int late = scrub_times[index] - (scrub_times[0] + index * rate);
+      check(late == 0, $sformatf("scrub read %0d issued %0d cycles after its tick", index, late));
+      check(scrub_sets[index] == (scrub_sets[index-1] + 1) % SETS, "scrub set order");
+    end
+    check(scrub_times[0] - start <= rate + MAINT_PERIOD, "first scrub read late");
+    check(pass_events - passes_before == 1, $sformatf(
+          "%0d scrub passes counted", pass_events - passes_before));
+
+    // A flip in a row no search reads is found by the scrubber
+    put_row(0, SETS / 2);
+    mem_err[0][SETS/2][0] = ERR_CORR;
+    guard = 0;
+    while (mem_err[0][SETS/2][0] != ERR_NONE && guard < rate * (SETS + 4)) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(mem_err[0][SETS/2][0] == ERR_NONE, "scrub did not lead to a repair");
+    @(negedge clk);
+    scrub_rate = 0;
+    wait_idle(20);
+    scrub_times.delete();
+    step(rate * 4);
+    check(scrub_times.size() == 0, "scrub read with the rate at 0");
+  endtask
+
+  // Clearing sweep forgets the poison list
+  task automatic test_clear();
+    int reads_before = reads_of(0, 3);
+    put_row(0, 3);
+    mem_err[0][3][0] = ERR_UNC;
+    search_rows(0, 3, 40);
+    wait_idle(20);
+    check(reads_of(0, 3) == reads_before + 1, "poison setup");
+    for (int set = 0; set < SETS; set++) begin
+      init_rows[set] = 0;
+      init_defs[set] = 0;
+    end
+    ovf_clears = 0;
+    init_done_rise = -1;
+    @(negedge clk);
+    clear_req = 1'b1;
+    @(negedge clk);
+    clear_req = 1'b0;
+    step(2);
+    check(sweeping, "sweeping did not rise");
+    while (sweeping) @(negedge clk);
+    for (int set = 0; set < SETS; set++) begin
+      check(init_rows[set] == 1 && init_defs[set] == 0, $sformatf("clearing sweep set %0d", set));
+    end
+    check(ovf_clears == 1, "clearing sweep OVF_CLEAR");
+    check(mem_err[0][3][0] == ERR_NONE, "clearing sweep left the row");
+    mem_err[0][3][0] = ERR_UNC;
+    search_rows(0, 3, 40);
+    wait_idle(20);
+    check(reads_of(0, 3) == reads_before + 2, "poison list survived the clearing sweep");
+    while (fault_count != 0) pop_fault();
+    other_write_row(0, 3, 0);
+    wait_idle(20);
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    step(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int rate;
+    if (!$value$plusargs("scrub_rate=%d", rate)) rate = 24;
+    fill_memory();
+    step(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    test_init(1'b1);
+    test_repair();
+    test_backlog();
+    test_fairness();
+    test_duplicates();
+    test_drops();
+    test_scrub(rate);
+    test_clear();
+    test_poison();
+
+    // Reset in the middle of a repair, then a clean init sweep again
+    put_row(0, 2);
+    mem_err[0][2][0] = ERR_CORR;
+    search_rows(0, 2, 1);
+    step(9);
+    for (int set = 0; set < SETS; set++) begin
+      init_rows[set] = 0;
+      init_defs[set] = 0;
+    end
+    ovf_clears = 0;
+    do_reset();
+    fill_memory();
+    check(ecc_mq_valid == 1'b0, "request valid in the first cycle after reset");
+    test_init(1'b1);
+    check(fault_count == 0 && fault_lost == 0, "fault state survived reset");
+
+    $display("ecc: %0d checks, %0d errors", checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
+
+bind wtn_ecc wtn_ecc_chk #(
+    .NUM_BANKS   (NUM_BANKS),
+    .SET_BITS    (SET_BITS),
+    .WAYS        (WAYS),
+    .V4_BITS     (V4_BITS),
+    .V6_BITS     (V6_BITS),
+    .VRF_BITS    (VRF_BITS),
+    .NH_BITS     (NH_BITS),
+    .OVF_DEPTH   (OVF_DEPTH),
+    .REPAIR_DEPTH(REPAIR_DEPTH),
+    .MQ_WIDTH    (MQ_BITS)
+) u_ecc_chk (.*);
+
+bind wtn_ecc_queue wtn_ecc_queue_chk #(
+    .REPAIR_DEPTH(REPAIR_DEPTH),
+    .KEY_BITS    (KEY_BITS)
+) u_queue_chk (.*);
+
+bind wtn_ecc_fault wtn_ecc_fault_chk #(
+    .LOC_BITS      (LOC_BITS),
+    .FAULT_ENTRIES (FAULT_DEPTH),
+    .POISON_ENTRIES(POISON_DEPTH)
+) u_fault_chk (.*);

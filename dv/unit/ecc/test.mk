@@ -1,0 +1,11 @@
+TESTS += ecc
+ecc_TOP   := tb_ecc
+ecc_SRCS  := rtl/wtn_ecc.v rtl/wtn_ecc_queue.v rtl/wtn_ecc_fault.v dv/checkers/wtn_ecc_chk.sv dv/unit/ecc/tb_ecc.sv
+ecc_FLAGS :=
+ecc_ARGS  := +scrub_rate=24
+
+TESTS += ecc_reduced
+ecc_reduced_TOP   := tb_ecc
+ecc_reduced_SRCS  := $(ecc_SRCS)
+ecc_reduced_FLAGS := -GNUM_BANKS=2 -GSET_BITS=3 -GWAYS=2 -GV4_BITS=8 -GV6_BITS=8 -GVRF_BITS=2 -GNH_BITS=4 -GOVF_DEPTH=4 -GREPAIR_DEPTH=2
+ecc_reduced_ARGS  := +scrub_rate=20

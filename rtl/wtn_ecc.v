@@ -1,0 +1,727 @@
+// Memory maintenance agent: init and clearing sweeps, repair and scrub
+//
+// After reset, and on each clearing request, we write an empty row to every
+// set as one back-to-back transaction. Error reports from searches and scrub
+// reads enter a repair queue per bank plus one for the default table, and
+// one queued row at a time is re-read and written back with its correctable
+// slots re-encoded. Uncorrectable slots go to the fault queue and the
+// known-poison list, and the scrubber reads one set of every bank per tick.
+// Not every common parameter or shared constant is used here
+/* verilator lint_off UNUSEDPARAM */
+module wtn_ecc #(
+    parameter NUM_BANKS    = 16,
+    parameter SET_BITS     = 12,
+    parameter WAYS         = 4,
+    parameter V4_BITS      = 32,
+    parameter V6_BITS      = 128,
+    parameter VRF_BITS     = 10,
+    parameter NH_BITS      = 20,
+    parameter OVF_DEPTH    = 128,
+    parameter REPAIR_DEPTH = 4
+) (
+    clk,
+    rst_n,
+    ecc_mq_valid,
+    ecc_mq_ready,
+    ecc_mq_last,
+    ecc_mq_data,
+    mrsp_valid,
+    mrsp_agent,
+    mrsp_op,
+    mrsp_data,
+    s7_rpt_valid,
+    s7_rpt_corr,
+    s7_rpt_unc,
+    s7_rpt_sets,
+    def_rpt_valid,
+    def_rpt_family,
+    def_rpt_vrf,
+    def_rpt_err,
+    s3_valid,
+    s3_search,
+    s3_op,
+    s3_mask,
+    s3_set,
+    s3_raw,
+    s3_family,
+    s3_vrf,
+    clear_req,
+    scrub_rate,
+    fault_pop,
+    init_done,
+    sweeping,
+    fault_valid,
+    fault_bank,
+    fault_way,
+    fault_set,
+    fault_count,
+    fault_lost,
+    fault_overflow,
+    report_dropped,
+    cnt_dropped,
+    cnt_scrub_pass,
+    cnt_repair
+);
+  `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam QUEUES = NUM_BANKS + 1;
+  localparam DEF_QUEUE = NUM_BANKS;
+  localparam QUEUE_BITS = $clog2(QUEUES);
+  localparam DEF_KEY_BITS = VRF_BITS + 1;
+  localparam FBANK_BITS = $clog2(NUM_BANKS + 2);
+  localparam FAULT_COUNT_BITS = $clog2(FAULT_DEPTH + 1);
+  localparam LOST_BITS = 16;
+  localparam LOST_STEP_BITS = $clog2(QUEUES + 2);
+  localparam RESPONSE_DELAY = 7;
+  localparam SWEEP_TAIL = 3;
+
+  localparam [2:0] ST_SWEEP = 3'd0;
+  localparam [2:0] ST_IDLE = 3'd1;
+  localparam [2:0] ST_READ = 3'd2;
+  localparam [2:0] ST_WAIT = 3'd3;
+  localparam [2:0] ST_FINISH = 3'd4;
+  localparam [2:0] ST_SCRUB = 3'd5;
+
+  input clk;
+  input rst_n;
+  output ecc_mq_valid;
+  input ecc_mq_ready;
+  output ecc_mq_last;
+  output reg [MQ_BITS-1:0] ecc_mq_data;
+  input mrsp_valid;
+  input [AGENT_BITS-1:0] mrsp_agent;
+  input [MOP_BITS-1:0] mrsp_op;
+  // Only the row fields and the default entry of the response are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input [MR_BITS-1:0] mrsp_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input [NUM_BANKS-1:0] s7_rpt_valid;
+  input [NUM_BANKS*WAYS-1:0] s7_rpt_corr;
+  input [NUM_BANKS*WAYS-1:0] s7_rpt_unc;
+  input [NUM_BANKS*SET_BITS-1:0] s7_rpt_sets;
+  input def_rpt_valid;
+  input def_rpt_family;
+  input [VRF_BITS-1:0] def_rpt_vrf;
+  input [1:0] def_rpt_err;
+  input s3_valid;
+  input s3_search;
+  input [MOP_BITS-1:0] s3_op;
+  input [NUM_BANKS-1:0] s3_mask;
+  input [SET_BITS-1:0] s3_set;
+  input [WAYS-1:0] s3_raw;
+  input s3_family;
+  input [VRF_BITS-1:0] s3_vrf;
+  input clear_req;
+  input [31:0] scrub_rate;
+  input fault_pop;
+  output init_done;
+  output sweeping;
+  output fault_valid;
+  output reg [4:0] fault_bank;
+  output reg [7:0] fault_way;
+  output reg [15:0] fault_set;
+  output [4:0] fault_count;
+  output [15:0] fault_lost;
+  output fault_overflow;
+  output report_dropped;
+  output cnt_dropped;
+  output cnt_scrub_pass;
+  output cnt_repair;
+
+  // Configuration limits
+  generate
+    if (VRF_BITS > SET_BITS || SET_BITS > 16 || FBANK_BITS > 5 || WAY_BITS > 8) begin : g_bad_config
+      // Default entries are swept and scrubbed by set number, so a VRF must
+      // fit in a set index, and fault locations must fit the FAULT_HEAD fields.
+      wtn_ecc_unsupported_configuration u_stop ();
+    end
+  endgenerate
+
+  // Request
+  reg [2:0] state_reg;
+  reg req_valid_reg;
+  reg req_last_reg;
+  reg [MOP_BITS-1:0] req_op_reg;
+  reg [NUM_BANKS-1:0] req_mask_reg;
+  reg [SET_BITS-1:0] req_set_reg;
+  reg req_initdef_reg;
+  reg [ROW_BITS-1:0] row_reg;
+  reg [WAYS-1:0] raw_reg;
+  reg [WAYS-1:0] old_valid_reg;
+  reg def_valid_reg;
+  reg [NH_BITS-1:0] def_nh_reg;
+
+  // Sweeps
+  reg [SET_BITS-1:0] sweep_set_reg;
+  reg sweep_initdef_reg;
+  reg sweeping_reg;
+  reg init_done_reg;
+  reg [1:0] tail_reg;
+  reg clear_pending_reg;
+
+  // Row under repair and the one just finished
+  reg cur_valid_reg;
+  reg cur_is_def_reg;
+  reg [BANK_BITS-1:0] cur_bank_reg;
+  reg [SET_BITS-1:0] cur_set_reg;
+  reg [DEF_KEY_BITS-1:0] cur_def_reg;
+  reg [2:0] recent_count_reg;
+  reg recent_is_def_reg;
+  reg [BANK_BITS-1:0] recent_bank_reg;
+  reg [SET_BITS-1:0] recent_set_reg;
+  reg [DEF_KEY_BITS-1:0] recent_def_reg;
+  reg [2:0] wait_reg;
+  reg [QUEUE_BITS-1:0] last_queue_reg;
+
+  // Uncorrectable slots waiting for the fault queue
+  reg [WAYS-1:0] add_ways_reg;
+  reg [FBANK_BITS-1:0] add_bank_reg;
+  reg [SET_BITS-1:0] add_set_reg;
+
+  // Scrub
+  reg [31:0] scrub_timer_reg;
+  reg scrub_due_reg;
+  reg [SET_BITS-1:0] scrub_set_reg;
+
+  // Events
+  reg report_dropped_reg;
+  reg fault_overflow_reg;
+  reg scrub_pass_reg;
+  reg repair_reg;
+  reg [LOST_BITS-1:0] fault_lost_reg;
+
+  wire handshake;
+  wire recent_valid;
+  wire [QUEUES-1:0] queue_push;
+  wire [QUEUES-1:0] queue_dup;
+  wire [QUEUES-1:0] queue_drop;
+  reg [QUEUES-1:0] queue_pop;
+  wire [QUEUES-1:0] queue_head_valid;
+  wire [NUM_BANKS*SET_BITS-1:0] bank_head_set;
+  wire [DEF_KEY_BITS-1:0] def_head_key;
+  wire [NUM_BANKS*WAYS-1:0] poison_hit;
+  wire def_poison_hit;
+  wire fault_full;
+  wire poison_full;
+  wire add_lost;
+  wire fault_head_valid;
+  wire [FBANK_BITS-1:0] fault_head_bank;
+  wire [WAY_BITS-1:0] fault_head_way;
+  wire [SET_BITS-1:0] fault_head_set;
+  wire [FAULT_COUNT_BITS-1:0] fault_entries;
+  wire sweep_start;
+  wire repair_start;
+  wire def_err_seen;
+  wire def_busy;
+  wire def_lost;
+  wire [DEF_KEY_BITS-1:0] def_rpt_key;
+  wire [NUM_BANKS-1:0] bank_lost;
+  reg [FBANK_BITS-1:0] cur_fault_bank;
+  reg [LOST_STEP_BITS-1:0] lost_step;
+  reg [QUEUE_BITS-1:0] pick_queue;
+  reg [WAYS-1:0] add_pick;
+  reg [WAY_BITS-1:0] add_way;
+  reg [SET_BITS-1:0] rsp_vrf_set;
+  reg [WAYS*MR_WAY_BITS-1:0] rsp_ways;
+  reg [ROW_BITS-1:0] rsp_row;
+  reg [WAYS-1:0] rsp_corr;
+  reg [WAYS-1:0] rsp_unc;
+  reg [WAYS-1:0] rsp_valid_bits;
+  wire rsp_ok;
+  wire [1:0] rsp_def_err;
+  integer head_index;
+  integer field_bank;
+  integer lost_bank;
+  integer pick_index;
+  integer add_index;
+  integer rsp_bank;
+  integer rsp_way;
+  integer pop_index;
+
+  assign handshake    = req_valid_reg && ecc_mq_ready;
+  assign recent_valid = (recent_count_reg != 3'd0);
+  assign ecc_mq_valid = req_valid_reg;
+  assign ecc_mq_last  = req_last_reg;
+  assign init_done    = init_done_reg;
+  assign sweeping     = sweeping_reg;
+
+  // Request bundle
+  always @* begin
+    ecc_mq_data                         = {MQ_BITS{1'b0}};
+    ecc_mq_data[MQ_OP_LSB+:MOP_BITS]    = req_op_reg;
+    ecc_mq_data[MQ_FAMILY_LSB]          = cur_def_reg[VRF_BITS];
+    ecc_mq_data[MQ_VRF_LSB+:VRF_BITS]   = cur_def_reg[VRF_BITS-1:0];
+    ecc_mq_data[MQ_MASK_LSB+:NUM_BANKS] = req_mask_reg;
+    for (field_bank = 0; field_bank < NUM_BANKS; field_bank = field_bank + 1) begin
+      ecc_mq_data[MQ_SETS_LSB+field_bank*SET_BITS+:SET_BITS] = req_set_reg;
+    end
+    ecc_mq_data[MQ_ROW_LSB+:ROW_BITS] = row_reg;
+    ecc_mq_data[MQ_RAW_LSB+:WAYS]     = raw_reg;
+    ecc_mq_data[MQ_OLDV_LSB+:WAYS]    = old_valid_reg;
+    ecc_mq_data[MQ_NH_LSB+:NH_BITS]   = def_nh_reg;
+    ecc_mq_data[MQ_EVALID_LSB]        = def_valid_reg;
+    ecc_mq_data[MQ_INITDEF_LSB]       = req_initdef_reg;
+  end
+
+  // Report intake. Slots issued before our last op can still report the
+  // old row up to six cycles after it, so the finished row stays busy that long.
+  assign def_rpt_key = {def_rpt_family, def_rpt_vrf};
+
+  genvar gbank;
+  generate
+    for (gbank = 0; gbank < NUM_BANKS; gbank = gbank + 1) begin : g_bank
+      wire [WAYS-1:0] corr;
+      wire [WAYS-1:0] unc;
+      wire [WAYS-1:0] fresh;
+      wire [SET_BITS-1:0] set;
+      wire busy;
+
+      assign set = s7_rpt_sets[gbank*SET_BITS+:SET_BITS];
+      assign corr = s7_rpt_valid[gbank] ? s7_rpt_corr[gbank*WAYS+:WAYS] : {WAYS{1'b0}};
+      assign unc = s7_rpt_valid[gbank] ? s7_rpt_unc[gbank*WAYS+:WAYS] : {WAYS{1'b0}};
+      assign fresh = (corr | unc) & ~poison_hit[gbank*WAYS+:WAYS];
+      assign busy  = (cur_valid_reg && !cur_is_def_reg && cur_bank_reg == gbank &&
+                      cur_set_reg == set) ||
+                     (recent_valid && !recent_is_def_reg && recent_bank_reg == gbank &&
+                      recent_set_reg == set);
+      assign bank_lost[gbank] = (|fresh) && !(|corr) && (fault_full || poison_full) &&
+                                !busy && !queue_dup[gbank] && !sweeping_reg;
+      assign queue_push[gbank] = (|fresh) && !bank_lost[gbank] && !busy && !sweeping_reg;
+
+      wtn_ecc_queue #(
+          .NUM_BANKS   (NUM_BANKS),
+          .SET_BITS    (SET_BITS),
+          .WAYS        (WAYS),
+          .V4_BITS     (V4_BITS),
+          .V6_BITS     (V6_BITS),
+          .VRF_BITS    (VRF_BITS),
+          .NH_BITS     (NH_BITS),
+          .OVF_DEPTH   (OVF_DEPTH),
+          .REPAIR_DEPTH(REPAIR_DEPTH),
+          .KEY_BITS    (SET_BITS)
+      ) u_queue (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .flush     (sweep_start),
+          .push_valid(queue_push[gbank]),
+          .push_key  (set),
+          .push_dup  (queue_dup[gbank]),
+          .push_drop (queue_drop[gbank]),
+          .pop       (queue_pop[gbank]),
+          .head_valid(queue_head_valid[gbank]),
+          .head_key  (bank_head_set[gbank*SET_BITS+:SET_BITS])
+      );
+    end
+  endgenerate
+
+  assign def_err_seen = def_rpt_valid && (def_rpt_err != ERR_NONE) && !def_poison_hit;
+  assign def_busy = (cur_valid_reg && cur_is_def_reg && cur_def_reg == def_rpt_key) ||
+                    (recent_valid && recent_is_def_reg && recent_def_reg == def_rpt_key);
+  assign def_lost = def_err_seen && (def_rpt_err == ERR_UNC) && (fault_full || poison_full) &&
+                    !def_busy && !queue_dup[DEF_QUEUE];
+  assign queue_push[DEF_QUEUE] = def_err_seen && !def_lost && !def_busy && !sweeping_reg;
+
+  wtn_ecc_queue #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .KEY_BITS    (DEF_KEY_BITS)
+  ) u_def_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (sweep_start),
+      .push_valid(queue_push[DEF_QUEUE]),
+      .push_key  (def_rpt_key),
+      .push_dup  (queue_dup[DEF_QUEUE]),
+      .push_drop (queue_drop[DEF_QUEUE]),
+      .pop       (queue_pop[DEF_QUEUE]),
+      .head_valid(queue_head_valid[DEF_QUEUE]),
+      .head_key  (def_head_key)
+  );
+
+  // Reports ignored while the fault queue or the poison list is full
+  always @* begin
+    lost_step = {{(LOST_STEP_BITS - 1) {1'b0}}, def_lost && !sweeping_reg};
+    for (lost_bank = 0; lost_bank < NUM_BANKS; lost_bank = lost_bank + 1) begin
+      lost_step = lost_step + {{(LOST_STEP_BITS - 1) {1'b0}}, bank_lost[lost_bank]};
+    end
+    lost_step = lost_step + {{(LOST_STEP_BITS - 1) {1'b0}}, add_lost};
+  end
+
+  // Round-robin choice of the next queue, starting after the last one served
+  always @* begin
+    pick_queue = {QUEUE_BITS{1'b0}};
+    for (pick_index = QUEUES - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (queue_head_valid[pick_index]) begin
+        pick_queue = pick_index[QUEUE_BITS-1:0];
+      end
+    end
+    for (pick_index = QUEUES - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (queue_head_valid[pick_index] && (pick_index > last_queue_reg)) begin
+        pick_queue = pick_index[QUEUE_BITS-1:0];
+      end
+    end
+  end
+
+  // Fault queue and poison list
+  always @* begin
+    add_pick = {WAYS{1'b0}};
+    add_way  = {WAY_BITS{1'b0}};
+    for (add_index = WAYS - 1; add_index >= 0; add_index = add_index - 1) begin
+      if (add_ways_reg[add_index]) begin
+        add_pick            = {WAYS{1'b0}};
+        add_pick[add_index] = 1'b1;
+        add_way             = add_index[WAY_BITS-1:0];
+      end
+    end
+  end
+
+  wtn_ecc_fault #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .FBANK_BITS  (FBANK_BITS)
+  ) u_fault (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .poison_clear  (sweep_start),
+      .add_valid     (|add_ways_reg),
+      .add_bank      (add_bank_reg),
+      .add_way       (add_way),
+      .add_set       (add_set_reg),
+      .add_lost      (add_lost),
+      .fault_pop     (fault_pop),
+      .head_valid    (fault_head_valid),
+      .head_bank     (fault_head_bank),
+      .head_way      (fault_head_way),
+      .head_set      (fault_head_set),
+      .fault_count   (fault_entries),
+      .fault_full    (fault_full),
+      .poison_full   (poison_full),
+      .rpt_sets      (s7_rpt_sets),
+      .poison_hit    (poison_hit),
+      .def_family    (def_rpt_family),
+      .def_vrf       (def_rpt_vrf),
+      .def_poison_hit(def_poison_hit),
+      .s3_valid      (s3_valid),
+      .s3_search     (s3_search),
+      .s3_op         (s3_op),
+      .s3_mask       (s3_mask),
+      .s3_set        (s3_set),
+      .s3_raw        (s3_raw),
+      .s3_family     (s3_family),
+      .s3_vrf        (s3_vrf)
+  );
+
+  assign fault_valid = fault_head_valid;
+  assign fault_count = fault_entries;
+
+  always @* begin
+    fault_bank                 = 5'd0;
+    fault_bank[FBANK_BITS-1:0] = fault_head_bank;
+    fault_way                  = 8'd0;
+    fault_way[WAY_BITS-1:0]    = fault_head_way;
+    fault_set                  = 16'd0;
+    fault_set[SET_BITS-1:0]    = fault_head_set;
+  end
+
+  // Repair response, taken for the bank under repair
+  assign rsp_ok = mrsp_valid && (mrsp_agent == AGENT_ECC) &&
+                  (mrsp_op == (cur_is_def_reg ? MOP_DEF_READ : MOP_READ_SETS));
+  assign rsp_def_err = mrsp_data[MR_DEF_ERR_LSB+:2];
+
+  always @* begin
+    rsp_ways = {WAYS * MR_WAY_BITS{1'b0}};
+    for (rsp_bank = 0; rsp_bank < NUM_BANKS; rsp_bank = rsp_bank + 1) begin
+      if (cur_bank_reg == rsp_bank[BANK_BITS-1:0]) begin
+        rsp_ways = mrsp_data[rsp_bank*WAYS*MR_WAY_BITS+:WAYS*MR_WAY_BITS];
+      end
+    end
+    for (rsp_way = 0; rsp_way < WAYS; rsp_way = rsp_way + 1) begin
+      rsp_row[rsp_way*SLOT_BITS+:SLOT_BITS] = {
+        rsp_ways[rsp_way*MR_WAY_BITS+MR_WAY_CHK_LSB+:SLOT_CHECK_BITS],
+        rsp_ways[rsp_way*MR_WAY_BITS+MR_WAY_DATA_LSB+:SLOT_DATA_BITS]
+      };
+      rsp_corr[rsp_way] = (rsp_ways[rsp_way*MR_WAY_BITS+MR_WAY_ERR_LSB+:2] == ERR_CORR);
+      rsp_unc[rsp_way] = (rsp_ways[rsp_way*MR_WAY_BITS+MR_WAY_ERR_LSB+:2] == ERR_UNC);
+      rsp_valid_bits[rsp_way] = rsp_ways[rsp_way*MR_WAY_BITS+MR_WAY_DATA_LSB+SLOT_VALID_BIT];
+    end
+    rsp_vrf_set = {SET_BITS{1'b0}};
+    rsp_vrf_set[VRF_BITS-1:0] = cur_def_reg[VRF_BITS-1:0];
+    cur_fault_bank = {FBANK_BITS{1'b0}};
+    cur_fault_bank[BANK_BITS-1:0] = cur_bank_reg;
+    if (cur_is_def_reg) begin
+      cur_fault_bank = NUM_BANKS[FBANK_BITS-1:0] +
+                       {{(FBANK_BITS - 1) {1'b0}}, cur_def_reg[VRF_BITS]};
+    end
+  end
+
+  // Control
+  assign sweep_start = (state_reg == ST_IDLE) && clear_pending_reg && !(|add_ways_reg);
+  assign repair_start = (state_reg == ST_IDLE) && !clear_pending_reg && !(|add_ways_reg) &&
+                        (|queue_head_valid);
+
+  always @* begin
+    queue_pop = {QUEUES{1'b0}};
+    for (pop_index = 0; pop_index < QUEUES; pop_index = pop_index + 1) begin
+      if (repair_start && pick_queue == pop_index[QUEUE_BITS-1:0]) begin
+        queue_pop[pop_index] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg         <= ST_SWEEP;
+      req_valid_reg     <= 1'b0;
+      req_last_reg      <= 1'b0;
+      req_op_reg        <= MOP_NOP;
+      sweep_set_reg     <= {SET_BITS{1'b0}};
+      sweep_initdef_reg <= 1'b1;
+      sweeping_reg      <= 1'b1;
+      init_done_reg     <= 1'b0;
+      tail_reg          <= 2'd0;
+      clear_pending_reg <= 1'b0;
+      cur_valid_reg     <= 1'b0;
+      cur_is_def_reg    <= 1'b0;
+      recent_count_reg  <= 3'd0;
+      wait_reg          <= 3'd0;
+      last_queue_reg    <= {QUEUE_BITS{1'b0}};
+      add_ways_reg      <= {WAYS{1'b0}};
+      scrub_timer_reg   <= 32'd0;
+      scrub_due_reg     <= 1'b0;
+      scrub_set_reg     <= {SET_BITS{1'b0}};
+      repair_reg        <= 1'b0;
+      scrub_pass_reg    <= 1'b0;
+    end else begin
+      repair_reg     <= 1'b0;
+      scrub_pass_reg <= 1'b0;
+
+      if (clear_req) begin
+        clear_pending_reg <= 1'b1;
+      end
+
+      if (recent_valid) begin
+        recent_count_reg <= recent_count_reg - 3'd1;
+      end
+
+      // Sweep end
+      if (tail_reg != 2'd0) begin
+        tail_reg <= tail_reg - 2'd1;
+        if (tail_reg == 2'd1) begin
+          sweeping_reg  <= 1'b0;
+          init_done_reg <= 1'b1;
+        end
+      end
+
+      // Fault queue feed, one slot per cycle
+      if (|add_ways_reg) begin
+        add_ways_reg <= add_ways_reg & ~add_pick;
+      end
+
+      // Scrub tick
+      if (scrub_rate == 32'd0) begin
+        scrub_timer_reg <= 32'd0;
+        scrub_due_reg   <= 1'b0;
+      end else if (scrub_timer_reg == 32'd0) begin
+        scrub_timer_reg <= scrub_rate - 32'd1;
+        scrub_due_reg   <= 1'b1;
+      end else begin
+        scrub_timer_reg <= scrub_timer_reg - 32'd1;
+        if (state_reg == ST_SCRUB && handshake) begin
+          scrub_due_reg <= 1'b0;
+        end
+      end
+
+      case (state_reg)
+        ST_SWEEP: begin
+          if (!req_valid_reg) begin
+            req_valid_reg   <= 1'b1;
+            req_last_reg    <= 1'b0;
+            req_op_reg      <= MOP_INIT_ROW;
+            req_mask_reg    <= {NUM_BANKS{1'b1}};
+            req_set_reg     <= {SET_BITS{1'b0}};
+            req_initdef_reg <= sweep_initdef_reg;
+            sweep_set_reg   <= {SET_BITS{1'b0}};
+          end else if (ecc_mq_ready) begin
+            if (req_op_reg == MOP_OVF_CLEAR) begin
+              req_valid_reg <= 1'b0;
+              req_last_reg  <= 1'b0;
+              tail_reg      <= SWEEP_TAIL[1:0];
+              state_reg     <= ST_IDLE;
+            end else if (sweep_set_reg == {SET_BITS{1'b1}}) begin
+              req_op_reg      <= MOP_OVF_CLEAR;
+              req_last_reg    <= 1'b1;
+              req_initdef_reg <= 1'b0;
+            end else begin
+              sweep_set_reg <= sweep_set_reg + 1'b1;
+              req_set_reg   <= sweep_set_reg + 1'b1;
+            end
+          end
+        end
+
+        ST_IDLE: begin
+          if (sweep_start) begin
+            clear_pending_reg <= 1'b0;
+            sweep_initdef_reg <= 1'b0;
+            sweeping_reg      <= 1'b1;
+            tail_reg          <= 2'd0;
+            state_reg         <= ST_SWEEP;
+          end else if (|queue_pop) begin
+            cur_valid_reg  <= 1'b1;
+            last_queue_reg <= pick_queue;
+            req_valid_reg  <= 1'b1;
+            req_last_reg   <= 1'b0;
+            if (queue_pop[DEF_QUEUE]) begin
+              cur_is_def_reg <= 1'b1;
+              cur_def_reg    <= def_head_key;
+              req_op_reg     <= MOP_DEF_READ;
+              req_mask_reg   <= {NUM_BANKS{1'b0}};
+            end else begin
+              cur_is_def_reg <= 1'b0;
+              cur_bank_reg   <= pick_queue[BANK_BITS-1:0];
+              req_op_reg     <= MOP_READ_SETS;
+              req_mask_reg   <= {NUM_BANKS{1'b0}};
+              for (head_index = 0; head_index < NUM_BANKS; head_index = head_index + 1) begin
+                if (pick_queue == head_index[QUEUE_BITS-1:0]) begin
+                  cur_set_reg              <= bank_head_set[head_index*SET_BITS+:SET_BITS];
+                  req_set_reg              <= bank_head_set[head_index*SET_BITS+:SET_BITS];
+                  req_mask_reg[head_index] <= 1'b1;
+                end
+              end
+            end
+            state_reg <= ST_READ;
+          end else if (scrub_due_reg && !clear_pending_reg) begin
+            req_valid_reg <= 1'b1;
+            req_last_reg  <= 1'b1;
+            req_op_reg    <= MOP_READ_SETS;
+            req_mask_reg  <= {NUM_BANKS{1'b1}};
+            req_set_reg   <= scrub_set_reg;
+            state_reg     <= ST_SCRUB;
+          end
+        end
+
+        ST_READ: begin
+          if (ecc_mq_ready) begin
+            req_valid_reg <= 1'b0;
+            wait_reg      <= RESPONSE_DELAY[2:0] - 3'd1;
+            state_reg     <= ST_WAIT;
+          end
+        end
+
+        // The response is picked by its delay, not by its op, because a scrub
+        // read issued just before ours answers one cycle earlier.
+        ST_WAIT: begin
+          if (wait_reg != 3'd0) begin
+            wait_reg <= wait_reg - 3'd1;
+          end else begin
+            req_valid_reg <= 1'b1;
+            req_last_reg  <= 1'b1;
+            state_reg     <= ST_FINISH;
+            add_bank_reg  <= cur_fault_bank;
+
+            // With nothing to correct we still owe the scheduler a last op
+            // to release the grant, so a NOP ends the transaction.
+            req_op_reg    <= MOP_NOP;
+            if (cur_is_def_reg) begin
+              if (rsp_ok && rsp_def_err == ERR_CORR) begin
+                req_op_reg <= MOP_DEF_WRITE;
+              end
+              if (rsp_ok && rsp_def_err == ERR_UNC) begin
+                add_ways_reg <= {{(WAYS - 1) {1'b0}}, 1'b1};
+              end
+              add_set_reg <= rsp_vrf_set;
+            end else begin
+              if (rsp_ok && (|rsp_corr)) begin
+                req_op_reg <= MOP_WRITE_ROW;
+              end
+              if (rsp_ok) begin
+                add_ways_reg <= rsp_unc;
+              end
+              add_set_reg <= cur_set_reg;
+            end
+          end
+        end
+
+        ST_FINISH: begin
+          if (ecc_mq_ready) begin
+            req_valid_reg     <= 1'b0;
+            req_last_reg      <= 1'b0;
+            cur_valid_reg     <= 1'b0;
+            recent_count_reg  <= RESPONSE_DELAY[2:0] - 3'd1;
+            recent_is_def_reg <= cur_is_def_reg;
+            recent_bank_reg   <= cur_bank_reg;
+            recent_set_reg    <= cur_set_reg;
+            recent_def_reg    <= cur_def_reg;
+            repair_reg        <= (req_op_reg != MOP_NOP);
+            state_reg         <= ST_IDLE;
+          end
+        end
+
+        ST_SCRUB: begin
+          if (ecc_mq_ready) begin
+            req_valid_reg  <= 1'b0;
+            req_last_reg   <= 1'b0;
+            scrub_set_reg  <= scrub_set_reg + 1'b1;
+            scrub_pass_reg <= (scrub_set_reg == {SET_BITS{1'b1}});
+            state_reg      <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Repair data, taken with the response
+  always @(posedge clk) begin
+    if (state_reg == ST_WAIT && wait_reg == 3'd0) begin
+      row_reg       <= rsp_row;
+      raw_reg       <= rsp_unc;
+      old_valid_reg <= rsp_valid_bits;
+      def_valid_reg <= mrsp_data[MR_DEF_VALID];
+      def_nh_reg    <= mrsp_data[MR_DEF_NH_LSB+:NH_BITS];
+    end
+  end
+
+  // Events and the lost-fault count
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_dropped_reg <= 1'b0;
+      fault_overflow_reg <= 1'b0;
+      fault_lost_reg     <= {LOST_BITS{1'b0}};
+    end else begin
+      report_dropped_reg <= |queue_drop;
+      fault_overflow_reg <= add_lost;
+      if ({1'b0, fault_lost_reg} + {{(LOST_BITS + 1 - LOST_STEP_BITS) {1'b0}}, lost_step} >
+          {1'b0, {LOST_BITS{1'b1}}}) begin
+        fault_lost_reg <= {LOST_BITS{1'b1}};
+      end else begin
+        fault_lost_reg <= fault_lost_reg + {{(LOST_BITS - LOST_STEP_BITS) {1'b0}}, lost_step};
+      end
+    end
+  end
+
+  assign fault_overflow = fault_overflow_reg;
+  assign fault_lost     = fault_lost_reg;
+  assign report_dropped = report_dropped_reg;
+  assign cnt_dropped    = report_dropped_reg;
+  assign cnt_scrub_pass = scrub_pass_reg;
+  assign cnt_repair     = repair_reg;
+
+endmodule
