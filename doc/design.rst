@@ -205,9 +205,8 @@ and default error reports in cycle 7, and drives ``m_result_*`` with the
 16-entry FIFO. ``res_push``, ``res_hit`` and ``res_err`` pulse for the counters.
 
 wtn_ecc. Error reports from wtn_cmp and wtn_arb in cycle 7; the maintenance
-response; ``clear_req`` from wtn_csr; ``poison_clr_*`` from wtn_del
-(WRITE_SLOT) and the default window; ``scrub_rate`` and ``fault_pop`` from
-wtn_csr. It is agent 0 and gives ``init_done``, ``sweeping``, the fault queue
+response; ``clear_req``, ``scrub_rate`` and ``fault_pop`` from wtn_csr; the
+cycle-3 write snoop, which removes known-poison entries. It is agent 0 and gives ``init_done``, ``sweeping``, the fault queue
 head and counts, and counter strobes.
 
 wtn_cmd. ``s_cmd`` and ``m_cpl``; one command at a time to wtn_ins (INSERT)
