@@ -78,8 +78,11 @@ module wtn_secded_dec #(
   assign syndrome = expected[HAMMING_BITS-1:0] ^ check[HAMMING_BITS-1:0];
   assign parity_error = ^{data, check};
 
-  // Syndromes past the last code position come from three or more errors
-  assign syndrome_valid = ({1'b0, syndrome} <= LAST_SYNDROME);
+  // Syndromes past the last code position come from three or more errors,
+  // except a check bit's own position, which lies past it when the code has
+  // more check bits than its data needs (the reduced default table)
+  assign syndrome_valid = ({1'b0, syndrome} <= LAST_SYNDROME) ||
+      ((syndrome & (syndrome - 1'b1)) == {HAMMING_BITS{1'b0}});
 
   // One-hot correction
   genvar data_bit;

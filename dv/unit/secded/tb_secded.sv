@@ -154,9 +154,11 @@ endmodule
 
 module tb_secded;
 
-  bit [1:0] done;
-  int errors[2];
-  int checks[2];
+  localparam int LANES = 3;
+
+  bit [LANES-1:0] done;
+  int errors[LANES];
+  int checks[LANES];
 
   secded_lane #(
       .DATA_BITS (64),
@@ -176,6 +178,16 @@ module tb_secded;
       .checks(checks[1])
   );
 
+  // Reduced default table: more check bits than five data bits need
+  secded_lane #(
+      .DATA_BITS (5),
+      .CHECK_BITS(6)
+  ) u_reduced_default (
+      .done  (done[2]),
+      .errors(errors[2]),
+      .checks(checks[2])
+  );
+
   initial begin
     automatic int total_errors = 0;
     fork
@@ -185,7 +197,7 @@ module tb_secded;
         $fatal(1, "TEST FAILED: watchdog expired");
       end
     join_any
-    for (int lane = 0; lane < 2; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       $display("lane %0d: %0d code words, %0d errors", lane, checks[lane], errors[lane]);
       total_errors += errors[lane];
       if (checks[lane] < 10000) begin
