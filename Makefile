@@ -1,0 +1,74 @@
+# Witney-LPM build, test and sign-off targets
+
+SHELL := /bin/bash
+NPROC := $(shell nproc)
+
+TOP      := wtn_top
+FILELIST := rtl/wtn.f
+
+FULL_PARAMS    :=
+REDUCED_PARAMS := NUM_BANKS=2 SET_BITS=3 WAYS=2 V4_BITS=8 V6_BITS=8 \
+                  VRF_BITS=2 NH_BITS=4 OVF_DEPTH=4 REPAIR_DEPTH=2
+
+# Test fragments
+TESTS :=
+include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
+
+SELECTED_TESTS := $(if $(TESTS_ONLY),$(TESTS_ONLY),$(TESTS))
+TEST_RESULTS   := $(addprefix build/test/,$(addsuffix .result,$(SELECTED_TESTS)))
+TEST_JOBS      ?= $(NPROC)
+BUILD_JOBS     ?= $(if $(filter 1,$(words $(SELECTED_TESTS))),$(NPROC),2)
+RUN_TIMEOUT    ?= 300
+BUILD_TIMEOUT  ?= 900
+
+export BUILD_JOBS RUN_TIMEOUT BUILD_TIMEOUT
+
+# Compiler cache shared by every test build, mutant copies included. Most of
+# a build is the Verilator runtime and unchanged modules, so this pays off.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE   ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+endif
+
+.PHONY: all test lint elab mutants synth clean FORCE
+
+all: lint elab test
+
+# Simulation
+test:
+	@if [ -z "$(strip $(SELECTED_TESTS))" ]; then echo "no tests registered"; exit 1; fi
+	@rm -f $(TEST_RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) -Otarget $(TEST_RESULTS) || true
+	@scripts/test_summary.sh $(SELECTED_TESTS)
+
+build/test/%.result: FORCE
+	@TEST_TOP='$($*_TOP)' TEST_SRCS='$($*_SRCS)' TEST_FLAGS='$($*_FLAGS)' \
+	  TEST_ARGS='$($*_ARGS)' scripts/run_test.sh $*
+
+# Static checks
+lint:
+	@status=0; \
+	scripts/lint.sh $(TOP) $(FILELIST) $(REDUCED_PARAMS) || status=1; \
+	$(MAKE) --no-print-directory -k -j$(NPROC) -Otarget $(addprefix lint-tb-,$(TESTS)) \
+	  || status=1; \
+	exit $$status
+
+lint-tb-%: FORCE
+	@TEST_TOP='$($*_TOP)' TEST_SRCS='$($*_SRCS)' TEST_FLAGS='$($*_FLAGS)' \
+	  scripts/lint_tb.sh $*
+
+elab:
+	@scripts/elab.sh $(TOP) $(FILELIST) $(REDUCED_PARAMS)
+
+# Mutation testing
+mutants:
+	@python3 scripts/mutants.py
+
+# ASAP7 synthesis of the full-size design, outside CI
+synth:
+	@scripts/synth.sh
+
+clean:
+	rm -rf build
+
+FORCE:

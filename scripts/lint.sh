@@ -1,0 +1,70 @@
+#!/usr/bin/env bash
+# Verilator and slang lint of the design at the full and reduced configurations
+set -u
+
+top=$1
+filelist=$2
+shift 2
+reduced=("$@")
+
+logdir=build/lint
+mkdir -p "$logdir"
+failures=0
+
+check() {
+  local label=$1
+  shift
+  local log=$logdir/$label.log
+  if "$@" >"$log" 2>&1; then
+    echo "PASS  lint $label"
+  else
+    failures=$((failures + 1))
+    echo "FAIL  lint $label, see $log"
+    { python3 scripts/lint_summary.py "$log" | grep . || tail -n 5 "$log"; } |
+      head -n 30 | sed 's/^/      /'
+  fi
+}
+
+if [ ! -f "$filelist" ]; then
+  echo "FAIL  lint: $filelist does not exist"
+  exit 1
+fi
+
+verilator_params=()
+slang_params=()
+for param in "${reduced[@]}"; do
+  verilator_params+=("-G$param")
+  slang_params+=(-G "$param")
+done
+
+# Verilator
+check verilator-full \
+  verilator --lint-only -Wall -Irtl lint/verilator.vlt -f "$filelist" --top-module "$top"
+check verilator-reduced \
+  verilator --lint-only -Wall -Irtl lint/verilator.vlt -f "$filelist" --top-module "$top" \
+  "${verilator_params[@]}"
+
+# slang
+check slang-full \
+  slang -f lint/slang.f -f "$filelist" --top "$top"
+check slang-reduced \
+  slang -f lint/slang.f -f "$filelist" --top "$top" "${slang_params[@]}"
+
+# Macro build for ASAP7, against our models of the fakeram7 macros
+macro_models=(dv/fakeram/*.v)
+if [ ! -f "${macro_models[0]}" ]; then
+  failures=$((failures + 1))
+  echo "FAIL  lint asap7: no fakeram7 models in dv/fakeram"
+else
+  library=()
+  for model in "${macro_models[@]}"; do
+    library+=(-v "$model")
+  done
+  check verilator-asap7 \
+    verilator --lint-only -Wall -Irtl -DWTN_ASAP7_MACROS lint/verilator.vlt \
+    -f "$filelist" "${library[@]}" --top-module "$top"
+  check slang-asap7 \
+    slang -f lint/slang.f -DWTN_ASAP7_MACROS -f "$filelist" "${library[@]}" --top "$top"
+fi
+
+[ $failures -eq 0 ]

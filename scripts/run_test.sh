@@ -1,0 +1,84 @@
+#!/usr/bin/env bash
+# Build and run one registered test, leaving build/test/<name>.result
+set -u
+
+name=$1
+top=${TEST_TOP:-}
+srcs=${TEST_SRCS:-}
+flags=${TEST_FLAGS:-}
+args=${TEST_ARGS:-}
+build_jobs=${BUILD_JOBS:-2}
+build_timeout=${BUILD_TIMEOUT:-900}
+run_timeout=${RUN_TIMEOUT:-300}
+
+outdir=build/test
+mdir=$outdir/$name
+log=$outdir/$name.log
+result=$outdir/$name.result
+mkdir -p "$outdir"
+rm -f "$result"
+
+finish() {
+  local status=$1 kind=$2 detail=$3
+  local listed=""
+  if [ -f dv/known_issues.txt ] &&
+    grep -v '^[[:space:]]*#' dv/known_issues.txt | awk '{print $1}' | grep -qx -- "$name"; then
+    listed=" (known issue)"
+  fi
+  printf '%s\t%s\t%s\n' "$status" "$kind" "$detail" >"$result"
+  printf '%-5s %-28s %s%s\n' "$status" "$name" "$detail" "$listed"
+  exit 0
+}
+
+if [ -z "$top" ] || [ -z "$srcs" ]; then
+  finish FAIL build-error "no test of this name is registered"
+fi
+
+start=$(date +%s)
+
+# Build
+# Verilator runs its own make, which must not join our jobserver. A build
+# killed by the timeout would otherwise take the jobserver's tokens with it.
+# shellcheck disable=SC2086
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+  timeout --kill-after=10 "$build_timeout" \
+  verilator --binary --timing --assert -Wno-fatal \
+  --x-assign unique --x-initial unique \
+  -Irtl -Idv/include $flags \
+  --top-module "$top" $srcs \
+  -Mdir "$mdir" --build-jobs "$build_jobs" >"$log" 2>&1
+build_rc=$?
+if [ $build_rc -eq 124 ] || [ $build_rc -eq 137 ]; then
+  finish FAIL build-timeout "build timed out after ${build_timeout} s, see $log"
+elif [ $build_rc -ne 0 ] || [ ! -x "$mdir/V$top" ]; then
+  finish FAIL build-error "build error, see $log"
+fi
+
+# Run
+run_log=$mdir/run.log
+# shellcheck disable=SC2086
+timeout --kill-after=10 "$run_timeout" \
+  "$mdir/V$top" +verilator+rand+reset+2 +verilator+seed+1 $args \
+  </dev/null >"$run_log" 2>&1
+run_rc=$?
+{
+  echo "---- run: V$top +verilator+rand+reset+2 +verilator+seed+1 $args"
+  cat "$run_log"
+  echo "---- exit code $run_rc"
+} >>"$log"
+
+seconds=$(($(date +%s) - start))
+if [ $run_rc -eq 124 ] || [ $run_rc -eq 137 ]; then
+  finish FAIL timeout "timed out after ${run_timeout} s, see $log"
+elif [ $run_rc -gt 128 ]; then
+  finish FAIL crash "crashed (signal $((run_rc - 128))), see $log"
+elif [ $run_rc -ne 0 ]; then
+  finish FAIL checks "exit code $run_rc, see $log"
+elif grep -q 'TEST FAILED' "$run_log"; then
+  finish FAIL checks "TEST FAILED printed, see $log"
+elif grep -q '%Error' "$run_log"; then
+  finish FAIL checks "%Error printed, see $log"
+elif ! grep -q 'TEST PASSED' "$run_log"; then
+  finish FAIL checks "no TEST PASSED line, see $log"
+fi
+finish PASS pass "${seconds} s"

@@ -1,0 +1,48 @@
+#!/usr/bin/env bash
+# Tally the results of make test against the known-issues list
+set -u
+
+known_file=dv/known_issues.txt
+passed=0
+failed=0
+known_failed=0
+known_passed=()
+unlisted_failures=()
+
+is_known() {
+  [ -f "$known_file" ] &&
+    grep -v '^[[:space:]]*#' "$known_file" | awk '{print $1}' | grep -qx -- "$1"
+}
+
+for name in "$@"; do
+  result=build/test/$name.result
+  if [ -f "$result" ]; then
+    status=$(cut -f1 "$result")
+  else
+    status=FAIL
+    printf '%-5s %-28s %s\n' FAIL "$name" "no result written"
+  fi
+
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+    if is_known "$name"; then
+      known_passed+=("$name")
+    fi
+  elif is_known "$name"; then
+    known_failed=$((known_failed + 1))
+  else
+    failed=$((failed + 1))
+    unlisted_failures+=("$name")
+  fi
+done
+
+echo
+if [ ${#unlisted_failures[@]} -gt 0 ]; then
+  echo "failed: ${unlisted_failures[*]}"
+fi
+echo "known issues: $known_failed failed as listed"
+for name in "${known_passed[@]}"; do
+  echo "known issues: $name passed, so its entry can be removed"
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

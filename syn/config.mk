@@ -1,0 +1,47 @@
+# OpenROAD flow configuration for wtn_top on ASAP7
+#
+# WTN_SIZE selects the build: full (make synth) or pnr, two banks of 512 sets
+# (make pnr), since the full array is far too large to route here.
+
+export WTN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+export WTN_SIZE ?= full
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = wtn_top
+export DESIGN_NICKNAME = wtn
+export FLOW_VARIANT    = $(WTN_SIZE)
+
+# Sources
+export VERILOG_FILES = $(addprefix $(WTN_ROOT)/, \
+  $(filter %.v %.sv,$(shell cat $(WTN_ROOT)/rtl/wtn.f)))
+export VERILOG_INCLUDE_DIRS = $(WTN_ROOT)/rtl
+export VERILOG_DEFINES      = -DWTN_ASAP7_MACROS
+export SDC_FILE             = $(WTN_ROOT)/syn/constraint.sdc
+
+ifeq ($(WTN_SIZE),pnr)
+export VERILOG_TOP_PARAMS = NUM_BANKS 2 SET_BITS 9
+endif
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# The adder map would replace our adders with the platform's ripple cells.
+export ADDER_MAP_FILE :=
+
+# SRAM macros
+MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_64x28
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2

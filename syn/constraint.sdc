@@ -1,0 +1,18 @@
+# wtn_top timing constraints, 320 MHz core clock (ASAP7 units are ps)
+
+current_design wtn_top
+
+set clock_period 3125
+set io_max [expr {0.2 * $clock_period}]
+set io_min 50
+
+create_clock -name core_clock -period $clock_period [get_ports clk]
+
+# Port delays
+set clock_port [get_ports clk]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
+
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min $io_min -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
