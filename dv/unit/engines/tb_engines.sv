@@ -1,0 +1,1544 @@
+// Unit testbench for wtn_ins and wtn_del against a behavioural slot pipeline
+
+module tb_engines;
+
+`ifdef WTN_REDUCED
+  localparam NUM_BANKS = 2;
+  localparam SET_BITS = 3;
+  localparam WAYS = 2;
+  localparam V4_BITS = 8;
+  localparam V6_BITS = 8;
+  localparam VRF_BITS = 2;
+  localparam NH_BITS = 4;
+  localparam OVF_DEPTH = 4;
+  localparam REPAIR_DEPTH = 2;
+  localparam CHURN_COMMANDS = 400;
+`else
+  localparam NUM_BANKS = 16;
+  localparam SET_BITS = 12;
+  localparam WAYS = 4;
+  localparam V4_BITS = 32;
+  localparam V6_BITS = 128;
+  localparam VRF_BITS = 10;
+  localparam NH_BITS = 20;
+  localparam OVF_DEPTH = 128;
+  localparam REPAIR_DEPTH = 4;
+  localparam CHURN_COMMANDS = 150;
+`endif
+
+  `include "wtn_defs.vh"
+
+  localparam WATCHDOG_CYCLES = 3_000_000;
+  localparam COMMAND_TIMEOUT = 400_000;
+  localparam RESPONSE_DELAY = 7;
+  localparam SLOTS = NUM_BANKS * SETS * WAYS;
+  localparam KEY_BITS = 1 + VRF_BITS + LEN_BITS + ADDR_BITS;
+  localparam PAYLOAD_TOP = V6L_PAYLOAD_BITS - 1;
+
+  typedef logic [KEY_BITS-1:0] key_t;
+  typedef logic [KEY_BITS+ADDR_BITS-1:0] copy_key_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+
+  always #5 clk = !clk;
+
+  // Configuration
+  logic cfg_en[NUM_CLASSES];
+  int cfg_min[NUM_CLASSES];
+  int cfg_max[NUM_CLASSES];
+  int cfg_p[NUM_CLASSES];
+  logic own_en[NUM_BANKS];
+  int own_class[NUM_BANKS];
+  logic [NUM_CLASSES*CC_BITS-1:0] class_cfg;
+  logic [NUM_BANKS*BO_BITS-1:0] bank_owner;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      class_cfg[c*CC_BITS+:CC_BITS] = {cfg_en[c], cfg_p[c][7:0], cfg_max[c][7:0], cfg_min[c][7:0]};
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_owner[b*BO_BITS+:BO_BITS] = {own_en[b], own_class[b][2:0]};
+    end
+  end
+
+  // Engine ports
+  logic ins_start_valid = 1'b0;
+  logic ins_start_ready;
+  logic del_start_valid = 1'b0;
+  logic del_start_ready;
+  logic [3:0] cmd_op;
+  logic cmd_family;
+  logic [VRF_BITS-1:0] cmd_vrf;
+  logic [LEN_BITS-1:0] cmd_len;
+  logic [ADDR_BITS-1:0] cmd_addr;
+  logic [NH_BITS-1:0] cmd_nh;
+  logic cmd_loc_space;
+  logic [BANK_BITS-1:0] cmd_loc_bank;
+  logic [LOC_INDEX_BITS-1:0] cmd_loc_index;
+  logic [WAY_BITS-1:0] cmd_loc_way;
+  logic [63:0] cmd_wdata;
+  logic ins_done_valid;
+  logic [3:0] ins_done_status;
+  logic del_done_valid;
+  logic [3:0] del_done_status;
+  logic [63:0] del_rd_data;
+  logic [7:0] del_rd_check;
+  logic [1:0] del_rd_err;
+  logic [ADDR_BITS-1:0] del_rd_prefix;
+  logic ins_mq_valid;
+  logic ins_mq_ready;
+  logic ins_mq_last;
+  logic [MQ_BITS-1:0] ins_mq_data;
+  logic del_mq_valid;
+  logic del_mq_ready;
+  logic del_mq_last;
+  logic [MQ_BITS-1:0] del_mq_data;
+  logic mrsp_valid = 1'b0;
+  logic [AGENT_BITS-1:0] mrsp_agent;
+  logic [MOP_BITS-1:0] mrsp_op;
+  logic [MR_BITS-1:0] mrsp_data;
+
+  wtn_ins #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) u_ins (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .class_cfg      (class_cfg),
+      .bank_owner     (bank_owner),
+      .ins_start_valid(ins_start_valid),
+      .ins_start_ready(ins_start_ready),
+      .cmd_family     (cmd_family),
+      .cmd_vrf        (cmd_vrf),
+      .cmd_len        (cmd_len),
+      .cmd_addr       (cmd_addr),
+      .cmd_nh         (cmd_nh),
+      .ins_done_valid (ins_done_valid),
+      .ins_done_status(ins_done_status),
+      .ins_mq_valid   (ins_mq_valid),
+      .ins_mq_ready   (ins_mq_ready),
+      .ins_mq_last    (ins_mq_last),
+      .ins_mq_data    (ins_mq_data),
+      .mrsp_valid     (mrsp_valid),
+      .mrsp_agent     (mrsp_agent),
+      .mrsp_op        (mrsp_op),
+      .mrsp_data      (mrsp_data)
+  );
+
+  wtn_del #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) u_del (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .class_cfg      (class_cfg),
+      .bank_owner     (bank_owner),
+      .del_start_valid(del_start_valid),
+      .del_start_ready(del_start_ready),
+      .cmd_op         (cmd_op),
+      .cmd_family     (cmd_family),
+      .cmd_vrf        (cmd_vrf),
+      .cmd_len        (cmd_len),
+      .cmd_addr       (cmd_addr),
+      .cmd_nh         (cmd_nh),
+      .cmd_loc_space  (cmd_loc_space),
+      .cmd_loc_bank   (cmd_loc_bank),
+      .cmd_loc_index  (cmd_loc_index),
+      .cmd_loc_way    (cmd_loc_way),
+      .cmd_wdata      (cmd_wdata),
+      .del_done_valid (del_done_valid),
+      .del_done_status(del_done_status),
+      .del_rd_data    (del_rd_data),
+      .del_rd_check   (del_rd_check),
+      .del_rd_err     (del_rd_err),
+      .del_rd_prefix  (del_rd_prefix),
+      .del_mq_valid   (del_mq_valid),
+      .del_mq_ready   (del_mq_ready),
+      .del_mq_last    (del_mq_last),
+      .del_mq_data    (del_mq_data),
+      .mrsp_valid     (mrsp_valid),
+      .mrsp_agent     (mrsp_agent),
+      .mrsp_op        (mrsp_op),
+      .mrsp_data      (mrsp_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Helpers from the interface rules
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%0t: %s", $time, message);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic int kind_of(int c);
+    if (c < FAMILY_CLASSES) return 0;
+    if (cfg_max[c] <= V6_HALF) return 1;
+    return 2;
+  endfunction
+
+  function automatic int width_of(int kind);
+    return (kind == 0) ? V4_BITS : (kind == 1) ? V6_HALF : V6_BITS;
+  endfunction
+
+  function automatic int tag_width(int kind);
+    return width_of(kind) - SET_BITS;
+  endfunction
+
+  function automatic int len_width(int kind);
+    return (kind == 0) ? V4_LEN_BITS : (kind == 1) ? V6S_LEN_BITS : V6L_LEN_BITS;
+  endfunction
+
+  function automatic int entry_ways(int kind);
+    return (kind == 0) ? 1 : (kind == 1) ? 2 : 4;
+  endfunction
+
+  function automatic bit prefix_bit(logic [ADDR_BITS-1:0] addr, int position);
+    return addr[ADDR_BITS-1-position];
+  endfunction
+
+  function automatic logic [ADDR_BITS-1:0] mask_to(logic [ADDR_BITS-1:0] addr, int len);
+    logic [ADDR_BITS-1:0] result = '0;
+    for (int i = 0; i < len && i < ADDR_BITS; i++) result[ADDR_BITS-1-i] = addr[ADDR_BITS-1-i];
+    return result;
+  endfunction
+
+  // Tag right aligned, tag bit 0 (first prefix bit) most significant
+  function automatic logic [TAG_BITS-1:0] tag_of(int c, logic [ADDR_BITS-1:0] addr);
+    logic [TAG_BITS-1:0] tag = '0;
+    int kind = kind_of(c);
+    int width = tag_width(kind);
+    for (int t = 0; t < width; t++) begin
+      int position = (t < cfg_p[c] - SET_BITS) ? t : t + SET_BITS;
+      tag[width-1-t] = prefix_bit(addr, position);
+    end
+    return tag;
+  endfunction
+
+  function automatic logic [SET_BITS-1:0] index_of(int c, logic [ADDR_BITS-1:0] addr);
+    logic [SET_BITS-1:0] index;
+    for (int j = 0; j < SET_BITS; j++)
+    index[SET_BITS-1-j] = prefix_bit(addr, cfg_p[c] - SET_BITS + j);
+    return index;
+  endfunction
+
+  function automatic logic [SET_BITS-1:0] hash_of(int bank, int c, logic [VRF_BITS-1:0] vrf,
+                                                  logic [TAG_BITS-1:0] tag);
+    int kind = kind_of(c);
+    int width = tag_width(kind);
+    int base = (cfg_min[c] > cfg_p[c]) ? cfg_min[c] : cfg_p[c];
+    logic [VRF_BITS+TAG_BITS-1:0] key = '0;
+    logic [SET_BITS-1:0] fold = '0;
+    logic [SET_BITS-1:0] turned;
+    logic [SET_BITS-1:0] result;
+    int amount;
+    for (int t = 0; t < width; t++) begin
+      if (t < base - SET_BITS) key[width-1-t] = tag[width-1-t];
+    end
+    for (int v = 0; v < VRF_BITS; v++) key[width+v] = vrf[v];
+    for (int i = 0; i < width + VRF_BITS; i++) fold[i%SET_BITS] ^= key[i];
+    if (bank < SET_BITS) begin
+      turned = fold;
+      amount = bank;
+    end else begin
+      for (int i = 0; i < SET_BITS; i++) turned[i] = fold[SET_BITS-1-i];
+      amount = (bank - SET_BITS) % SET_BITS;
+    end
+    for (int i = 0; i < SET_BITS; i++) result[(i+amount)%SET_BITS] = turned[i];
+    return result;
+  endfunction
+
+  function automatic logic [SET_BITS-1:0] set_of(int bank, int c, logic [VRF_BITS-1:0] vrf,
+                                                 logic [ADDR_BITS-1:0] addr);
+    return index_of(c, addr) ^ hash_of(bank, c, vrf, tag_of(c, addr));
+  endfunction
+
+  function automatic logic [ADDR_BITS-1:0] address_of(int c, logic [TAG_BITS-1:0] tag,
+                                                      logic [SET_BITS-1:0] index);
+    logic [ADDR_BITS-1:0] addr = '0;
+    int width = tag_width(kind_of(c));
+    for (int t = 0; t < width; t++) begin
+      int position = (t < cfg_p[c] - SET_BITS) ? t : t + SET_BITS;
+      addr[ADDR_BITS-1-position] = tag[width-1-t];
+    end
+    for (int j = 0; j < SET_BITS; j++)
+    addr[ADDR_BITS-1-(cfg_p[c]-SET_BITS+j)] = index[SET_BITS-1-j];
+    return addr;
+  endfunction
+
+  function automatic int family_of_class(int c);
+    return (c >= FAMILY_CLASSES) ? 1 : 0;
+  endfunction
+
+  // Route placement rules: class, or -1 for the overflow store
+  function automatic int class_for(int family, int len);
+    if (len == 0) return -1;
+    for (int i = 0; i < FAMILY_CLASSES; i++) begin
+      int c = family * FAMILY_CLASSES + i;
+      if (cfg_en[c] && len >= cfg_min[c] && len <= cfg_max[c]) return c;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit is_shortest(int c);
+    int family = family_of_class(c);
+    for (int i = 0; i < FAMILY_CLASSES; i++) begin
+      int other = family * FAMILY_CLASSES + i;
+      if (cfg_en[other] && cfg_min[other] < cfg_min[c]) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Copies of a route in its class, 0 when it belongs in the overflow store
+  function automatic int copies_for(int family, int len);
+    int c = class_for(family, len);
+    if (c < 0) return 0;
+    if (is_shortest(c) && len < cfg_p[c]) begin
+      if (cfg_p[c] - len > MAX_EXPAND_LOG) return 0;
+      return 1 << (cfg_p[c] - len);
+    end
+    return 1;
+  endfunction
+
+  function automatic logic [ADDR_BITS-1:0] copy_addr(int family, int len,
+                                                     logic [ADDR_BITS-1:0] addr, int copy);
+    int c = class_for(family, len);
+    logic [ADDR_BITS-1:0] result = addr;
+    if (c >= 0 && len < cfg_p[c]) begin
+      for (int j = 0; j < cfg_p[c] - len; j++) begin
+        result[ADDR_BITS-1-(cfg_p[c]-1-j)] = copy[j];
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic key_t make_key(int family, logic [VRF_BITS-1:0] vrf, int len,
+                                    logic [ADDR_BITS-1:0] addr);
+    logic [LEN_BITS-1:0] len_field = len[LEN_BITS-1:0];
+    return {family[0], vrf, len_field, addr};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Behavioural table: banks, overflow store, default table, registers
+
+  logic [63:0] mem_data[SLOTS];
+  logic [7:0] mem_check[SLOTS];
+  logic [1:0] mem_err[SLOTS];
+  bit touched[int];
+
+  logic ovf_valid[OVF_DEPTH];
+  logic ovf_family[OVF_DEPTH];
+  logic [VRF_BITS-1:0] ovf_vrf[OVF_DEPTH];
+  logic [LEN_BITS-1:0] ovf_len[OVF_DEPTH];
+  logic [ADDR_BITS-1:0] ovf_addr[OVF_DEPTH];
+  logic [NH_BITS-1:0] ovf_nh[OVF_DEPTH];
+
+  logic def_valid[2][VRFS];
+  logic [NH_BITS-1:0] def_nh[2][VRFS];
+  logic [1:0] def_err[2][VRFS];
+
+  logic pend_active = 1'b0;
+  logic pend_family;
+  logic [VRF_BITS-1:0] pend_vrf;
+  logic [LEN_BITS-1:0] pend_len;
+  logic [ADDR_BITS-1:0] pend_addr;
+  logic flush_active = 1'b0;
+  logic [VRF_BITS-1:0] flush_vrf;
+
+  // Poisoned slots and the raw word they hold
+  logic [71:0] poison_word[int];
+
+  function automatic int slot_index(int bank, int set, int way);
+    return (bank * SETS + set) * WAYS + way;
+  endfunction
+
+  function automatic logic [7:0] fake_check(logic [63:0] data);
+    logic [7:0] check = 8'h5a;
+    for (int i = 0; i < 8; i++) check ^= data[i*8+:8];
+    return check;
+  endfunction
+
+  function automatic void clear_table();
+    for (int i = 0; i < SLOTS; i++) begin
+      mem_data[i]  = '0;
+      mem_check[i] = fake_check('0);
+      mem_err[i]   = ERR_NONE;
+    end
+    touched.delete();
+    poison_word.delete();
+    for (int i = 0; i < OVF_DEPTH; i++) ovf_valid[i] = 1'b0;
+    for (int f = 0; f < 2; f++) begin
+      for (int v = 0; v < VRFS; v++) begin
+        def_valid[f][v] = 1'b0;
+        def_nh[f][v] = '0;
+        def_err[f][v] = ERR_NONE;
+      end
+    end
+  endfunction
+
+  function automatic logic [V6L_PAYLOAD_BITS-1:0] payload_at(int bank, int set, int way, int ways);
+    logic [V6L_PAYLOAD_BITS-1:0] payload = '0;
+    for (int o = 0; o < ways; o++) begin
+      payload[PAYLOAD_TOP-o*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS] =
+          mem_data[slot_index(bank, set, way+o)][SLOT_PAYLOAD_BITS-1:0];
+    end
+    return payload;
+  endfunction
+
+  function automatic logic [V6L_PAYLOAD_BITS-1:0] field_of(logic [V6L_PAYLOAD_BITS-1:0] payload,
+                                                           int offset, int width);
+    logic [V6L_PAYLOAD_BITS-1:0] shifted = payload >> (V6L_PAYLOAD_BITS - offset - width);
+    logic [V6L_PAYLOAD_BITS-1:0] mask = (width >= V6L_PAYLOAD_BITS) ? '1 : ((1 << width) - 1);
+    return shifted & mask;
+  endfunction
+
+  // An entry of the bank's width starting at way, whole and readable
+  function automatic bit entry_ok(int bank, int set, int way, int kind);
+    int ways = entry_ways(kind);
+    if (way % ways != 0 || way + ways > WAYS) return 0;
+    for (int o = 0; o < ways; o++) begin
+      int slot = slot_index(bank, set, way + o);
+      int expected_type = (kind == 0) ? TYPE_V4 : (kind == 1) ? TYPE_V6S_0 + o : TYPE_V6L_0 + o;
+      if (mem_err[slot] == ERR_UNC) return 0;
+      if (!mem_data[slot][SLOT_VALID_BIT]) return 0;
+      if (mem_data[slot][SLOT_TYPE_MSB:SLOT_TYPE_LSB] != expected_type[2:0]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic bit exact_at(int bank, int c, int set, int way, logic [VRF_BITS-1:0] vrf,
+                                  int len, logic [ADDR_BITS-1:0] addr);
+    int kind = kind_of(c);
+    logic [V6L_PAYLOAD_BITS-1:0] payload;
+    if (!entry_ok(bank, set, way, kind)) return 0;
+    payload = payload_at(bank, set, way, entry_ways(kind));
+    if (field_of(payload, 0, VRF_BITS) != vrf) return 0;
+    if (field_of(payload, VRF_BITS, len_width(kind)) != len) return 0;
+    if (field_of(payload, VRF_BITS + len_width(kind), tag_width(kind)) != tag_of(c, addr)) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit slot_free(int slot);
+    return !mem_data[slot][SLOT_VALID_BIT] && mem_err[slot] != ERR_UNC;
+  endfunction
+
+  // Free slots of a bank row and whether an entry of the width fits
+  function automatic int free_slots(int bank, int set);
+    int count = 0;
+    for (int w = 0; w < WAYS; w++) if (slot_free(slot_index(bank, set, w))) count++;
+    return count;
+  endfunction
+
+  function automatic bit has_room(int bank, int set, int kind);
+    int ways = entry_ways(kind);
+    for (int w = 0; w + ways <= WAYS; w += ways) begin
+      bit all_free = 1;
+      for (int o = 0; o < ways; o++) if (!slot_free(slot_index(bank, set, w + o))) all_free = 0;
+      if (all_free) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic int ovf_free_index();
+    for (int i = 0; i < OVF_DEPTH; i++) if (!ovf_valid[i]) return i;
+    return -1;
+  endfunction
+
+  function automatic int ovf_exact_index(int family, logic [VRF_BITS-1:0] vrf, int len,
+                                         logic [ADDR_BITS-1:0] addr);
+    for (int i = 0; i < OVF_DEPTH; i++) begin
+      if (ovf_valid[i] && ovf_family[i] == family[0] && ovf_vrf[i] == vrf && ovf_len[i] == len &&
+          mask_to(
+              ovf_addr[i], len
+          ) == mask_to(
+              addr, len
+          ))
+        return i;
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Slot issue and response model
+
+  typedef struct {
+    longint due;
+    logic [AGENT_BITS-1:0] agent;
+    logic [MOP_BITS-1:0] op;
+    logic [MR_BITS-1:0] data;
+  } response_t;
+
+  response_t responses[$];
+  int grant = -1;
+  bit trace = $test$plusargs("trace");
+  int stall_percent = 0;
+  bit stall_period = 0;
+  bit slot_ok = 1'b1;
+  int ins_slots = 0;
+  int del_slots = 0;
+  int transaction_ops = 0;
+  int longest_transaction = 0;
+  int pending_sets = 0;
+  int pending_clears = 0;
+  int flush_raises = 0;
+  int rollback_writes = 0;
+  int ovf_spills = 0;
+
+  // The running command, for op checks
+  int cur_op = 0;
+  int cur_family;
+  logic [VRF_BITS-1:0] cur_vrf;
+  int cur_len;
+  logic [ADDR_BITS-1:0] cur_addr;
+  int cur_copies;
+  int cur_loc_way;
+  int cur_loc_bank;
+  int cur_loc_set;
+  logic [ADDR_BITS-1:0] last_key_addr;
+
+  assign ins_mq_ready = slot_ok && ins_mq_valid && (grant == AGENT_INS || grant < 0);
+  assign del_mq_ready = slot_ok && del_mq_valid &&
+      (grant == AGENT_DEL || (grant < 0 && !ins_mq_valid));
+
+  function automatic logic [MR_BITS-1:0] random_bits();
+    logic [MR_BITS-1:0] value;
+    for (int i = 0; i < MR_BITS; i += 32) value = (value << 32) | MR_BITS'($urandom);
+    return value;
+  endfunction
+
+  function automatic void fill_row(ref logic [MR_BITS-1:0] rsp, input int bank, input int set,
+                                   input int c, input bit key_read, input logic [VRF_BITS-1:0] vrf,
+                                   input int len, input logic [ADDR_BITS-1:0] addr);
+    for (int w = 0; w < WAYS; w++) begin
+      int slot = slot_index(bank, set, w);
+      int base = (bank * WAYS + w) * MR_WAY_BITS;
+      rsp[base+MR_WAY_DATA_LSB+:SLOT_DATA_BITS] = mem_data[slot];
+      rsp[base+MR_WAY_CHK_LSB+:SLOT_CHECK_BITS] = mem_check[slot];
+      rsp[base+MR_WAY_ERR_LSB+:2] = mem_err[slot];
+      rsp[base+MR_WAY_EXACT] = key_read && exact_at(bank, c, set, w, vrf, len, addr);
+    end
+    rsp[MR_READ_LSB+bank] = 1'b1;
+    rsp[MR_SETS_LSB+bank*SET_BITS+:SET_BITS] = set[SET_BITS-1:0];
+  endfunction
+
+  function automatic void check_copy_key(int agent, logic [ADDR_BITS-1:0] addr, int family,
+                                         logic [VRF_BITS-1:0] vrf, int len);
+    int c = class_for(cur_family, cur_len);
+    int top = (c >= 0 && cfg_p[c] > cur_len) ? cfg_p[c] : cur_len;
+    if (family != cur_family || vrf != cur_vrf || len != cur_len)
+      fail($sformatf("agent %0d READ_KEY with the wrong route fields", agent));
+    if (mask_to(addr, cur_len) != cur_addr || mask_to(addr, top) != addr)
+      fail($sformatf(
+           "agent %0d READ_KEY address %h is no copy of %h/%0d", agent, addr, cur_addr, cur_len));
+  endfunction
+
+  // Placement must take the bank with the most free slots, lowest first
+  function automatic void check_choice(int bank);
+    int c = class_for(cur_family, cur_len);
+    int kind = kind_of(c);
+    int best = -1;
+    int best_free = -1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int set;
+      if (!(own_en[b] && own_class[b] == c)) continue;
+      set = set_of(b, c, cur_vrf, last_key_addr);
+      if (has_room(b, set, kind) && free_slots(b, set) > best_free) begin
+        best = b;
+        best_free = free_slots(b, set);
+      end
+    end
+    if (best != bank) fail($sformatf("insert chose bank %0d, expected %0d", bank, best));
+  endfunction
+
+  task automatic apply_op(input int agent, input logic [MQ_BITS-1:0] mq);
+    logic [MOP_BITS-1:0] op = mq[MQ_OP_LSB+:MOP_BITS];
+    int family = mq[MQ_FAMILY_LSB];
+    logic [VRF_BITS-1:0] vrf = mq[MQ_VRF_LSB+:VRF_BITS];
+    int len = mq[MQ_LEN_LSB+:LEN_BITS];
+    logic [ADDR_BITS-1:0] addr = mq[MQ_ADDR_LSB+:ADDR_BITS];
+    logic [NUM_BANKS-1:0] mask = mq[MQ_MASK_LSB+:NUM_BANKS];
+    logic [NH_BITS-1:0] nh = mq[MQ_NH_LSB+:NH_BITS];
+    logic evalid = mq[MQ_EVALID_LSB];
+    int idx = mq[MQ_OVF_IDX_LSB+:OVF_IDX_BITS];
+    logic [MR_BITS-1:0] rsp = random_bits();
+    response_t item;
+
+    for (int b = 0; b < NUM_BANKS; b++) rsp[MR_READ_LSB+b] = 1'b0;
+    if (trace)
+      $display(
+          "%0t agent %0d op %0d fam %0d vrf %0d len %0d addr %h mask %b nh %h ev %0d idx %0d last %0d",
+          $time,
+          agent,
+          op,
+          family,
+          vrf,
+          len,
+          addr,
+          mask,
+          nh,
+          evalid,
+          idx,
+          agent == AGENT_INS ? ins_mq_last : del_mq_last
+      );
+
+    case (op)
+      MOP_READ_KEY: begin
+        int free_index = ovf_free_index();
+        int exact_index = ovf_exact_index(family, vrf, len, addr);
+        if (agent != AGENT_ECC) check_copy_key(agent, addr, family, vrf, len);
+        last_key_addr = addr;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          int c = own_class[b];
+          if (own_en[b] && cfg_en[c] && family_of_class(c) == family)
+            fill_row(rsp, b, set_of(b, c, vrf, addr), c, 1, vrf, len, addr);
+        end
+        rsp[MR_OVF_HIT_LSB] = (exact_index >= 0);
+        rsp[MR_OVF_HIDX_LSB+:OVF_IDX_BITS] = (exact_index >= 0) ? exact_index : 0;
+        rsp[MR_OVF_FREE_LSB] = (free_index >= 0);
+        rsp[MR_OVF_FIDX_LSB+:OVF_IDX_BITS] = (free_index >= 0) ? free_index : 0;
+      end
+
+      MOP_READ_SETS: begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (mask[b]) fill_row(rsp, b, mq[MQ_SETS_LSB+b*SET_BITS+:SET_BITS], 0, 0, vrf, len, addr);
+        end
+      end
+
+      MOP_DEF_READ: begin
+        rsp[MR_DEF_VALID] = def_valid[family][vrf];
+        rsp[MR_DEF_NH_LSB+:NH_BITS] = def_nh[family][vrf];
+        rsp[MR_DEF_ERR_LSB+:2] = def_err[family][vrf];
+      end
+
+      MOP_OVF_READ: begin
+        rsp[MR_OVE_VALID] = ovf_valid[idx];
+        rsp[MR_OVE_FAMILY] = ovf_family[idx];
+        rsp[MR_OVE_VRF_LSB+:VRF_BITS] = ovf_vrf[idx];
+        rsp[MR_OVE_LEN_LSB+:LEN_BITS] = ovf_len[idx];
+        rsp[MR_OVE_ADDR_LSB+:ADDR_BITS] = ovf_addr[idx];
+        rsp[MR_OVE_NH_LSB+:NH_BITS] = ovf_nh[idx];
+      end
+
+      MOP_WRITE_ROW: begin
+        int bank = -1;
+        int set;
+        bit removed = 0;
+        bit added = 0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (mask[b]) begin
+            if (bank >= 0) fail("WRITE_ROW with more than one bank");
+            bank = b;
+          end
+        end
+        if (bank < 0) begin
+          fail("WRITE_ROW with no bank");
+          bank = 0;
+        end
+        set = mq[MQ_SETS_LSB+bank*SET_BITS+:SET_BITS];
+        if (agent == AGENT_INS) check_choice_if_added(bank, set, mq);
+        for (int w = 0; w < WAYS; w++) begin
+          int slot = slot_index(bank, set, w);
+          logic [71:0] word = mq[MQ_ROW_LSB+w*SLOT_BITS+:SLOT_BITS];
+          bit raw = mq[MQ_RAW_LSB+w];
+          if (mq[MQ_OLDV_LSB+w] != mem_data[slot][SLOT_VALID_BIT])
+            fail($sformatf("old_valid of bank %0d set %0d way %0d is wrong", bank, set, w));
+          if (raw) begin
+            if (mem_err[slot] != ERR_UNC)
+              fail("raw write of a slot without an uncorrectable error");
+            if (word != {mem_check[slot], mem_data[slot]})
+              fail("raw write changed a poisoned slot");
+          end else begin
+            if (mem_err[slot] == ERR_UNC &&
+                !(cur_op == OP_WRITE_SLOT && w == cur_loc_way && bank == cur_loc_bank))
+              fail($sformatf("poisoned slot bank %0d set %0d way %0d re-encoded", bank, set, w));
+            if (mem_data[slot][SLOT_VALID_BIT] && !word[SLOT_VALID_BIT]) removed = 1;
+            if (!mem_data[slot][SLOT_VALID_BIT] && word[SLOT_VALID_BIT]) added = 1;
+            mem_data[slot]  = word[63:0];
+            mem_check[slot] = fake_check(word[63:0]);
+            mem_err[slot]   = ERR_NONE;
+            if (poison_word.exists(slot)) poison_word.delete(slot);
+            touched[slot] = 1;
+          end
+        end
+        if (agent == AGENT_INS && added && cur_copies > 1 && !pend_active)
+          fail("copy written while the pending register is clear");
+        if (agent == AGENT_INS && removed) rollback_writes++;
+      end
+
+      MOP_OVF_WRITE: begin
+        if (idx >= OVF_DEPTH) fail("OVF_WRITE index out of range");
+        else begin
+          if (agent == AGENT_INS && ovf_valid[idx]) fail("insert overwrote a valid overflow entry");
+          if (agent == AGENT_INS) ovf_spills++;
+          ovf_valid[idx] = evalid;
+          ovf_family[idx] = family[0];
+          ovf_vrf[idx] = vrf;
+          ovf_len[idx] = len[LEN_BITS-1:0];
+          ovf_addr[idx] = addr;
+          ovf_nh[idx] = nh;
+        end
+      end
+
+      MOP_OVF_FLUSH: begin
+        for (int i = 0; i < OVF_DEPTH; i++) if (ovf_vrf[i] == vrf) ovf_valid[i] = 1'b0;
+      end
+
+      MOP_DEF_WRITE: begin
+        def_valid[family][vrf] = evalid;
+        def_nh[family][vrf] = nh;
+        def_err[family][vrf] = ERR_NONE;
+      end
+
+      MOP_FLUSH: begin
+        flush_active = evalid;
+        flush_vrf = vrf;
+        if (evalid) flush_raises++;
+      end
+
+      MOP_PENDING: begin
+        if (evalid) begin
+          pending_sets++;
+          if (family != cur_family || vrf != cur_vrf || len != cur_len || addr != cur_addr)
+            fail("pending register set to a different route");
+        end else begin
+          pending_clears++;
+        end
+        pend_active = evalid;
+        pend_family = family[0];
+        pend_vrf = vrf;
+        pend_len = len[LEN_BITS-1:0];
+        pend_addr = addr;
+      end
+
+      MOP_NOP: ;
+
+      default: fail($sformatf("agent %0d issued unexpected op %0d", agent, op));
+    endcase
+
+    item.due = cycle + RESPONSE_DELAY;
+    item.agent = agent[AGENT_BITS-1:0];
+    item.op = op;
+    item.data = rsp;
+    responses.push_back(item);
+  endtask
+
+  function automatic void check_choice_if_added(int bank, int set, logic [MQ_BITS-1:0] mq);
+    for (int w = 0; w < WAYS; w++) begin
+      logic [71:0] word = mq[MQ_ROW_LSB+w*SLOT_BITS+:SLOT_BITS];
+      if (!mem_data[slot_index(bank, set, w)][SLOT_VALID_BIT] && word[SLOT_VALID_BIT]) begin
+        check_choice(bank);
+        return;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (stall_period) slot_ok <= (cycle % MAINT_PERIOD == 0);
+    else slot_ok <= ($urandom % 100) >= stall_percent;
+
+    if (!rst_n) begin
+      grant = -1;
+      responses.delete();
+      mrsp_valid <= 1'b0;
+    end else begin
+      if (ins_mq_valid && ins_mq_ready) begin
+        ins_slots++;
+        transaction_ops++;
+        apply_op(AGENT_INS, ins_mq_data);
+        grant = ins_mq_last ? -1 : AGENT_INS;
+      end else if (del_mq_valid && del_mq_ready) begin
+        del_slots++;
+        transaction_ops++;
+        apply_op(AGENT_DEL, del_mq_data);
+        grant = del_mq_last ? -1 : AGENT_DEL;
+      end
+      if (grant < 0 && transaction_ops > 0) begin
+        if (transaction_ops > longest_transaction) longest_transaction = transaction_ops;
+        transaction_ops = 0;
+      end
+
+      // Responses, with responses of other agents in between
+      if (responses.size() > 0 && responses[0].due == cycle + 1) begin
+        mrsp_valid <= 1'b1;
+        mrsp_agent <= responses[0].agent;
+        mrsp_op <= responses[0].op;
+        mrsp_data <= responses[0].data;
+        void'(responses.pop_front());
+      end else if ($urandom % 6 == 0) begin
+        mrsp_valid <= 1'b1;
+        mrsp_agent <= ($urandom % 2) ? AGENT_ECC : AGENT_CSR;
+        mrsp_op <= ($urandom % 2) ? MOP_READ_KEY : MOP_READ_SETS;
+        mrsp_data <= random_bits();
+      end else begin
+        mrsp_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference routes and table check
+
+  logic [NH_BITS-1:0] ref_nh[key_t];
+  int bank_copies[key_t];
+  int ovf_copies[key_t];
+
+  function automatic void check_table();
+    bit seen[copy_key_t];
+    bank_copies.delete();
+    ovf_copies.delete();
+
+    foreach (touched[slot]) begin
+      int way = slot % WAYS;
+      int set = (slot / WAYS) % SETS;
+      int bank = slot / (WAYS * SETS);
+      int c = own_class[bank];
+      int kind;
+      logic [V6L_PAYLOAD_BITS-1:0] payload;
+      logic [VRF_BITS-1:0] vrf;
+      int len;
+      logic [TAG_BITS-1:0] tag;
+      logic [ADDR_BITS-1:0] addr;
+      key_t key;
+      copy_key_t copy_key;
+      int top;
+      if (!own_en[bank] || !cfg_en[c]) continue;
+      kind = kind_of(c);
+      if (way % entry_ways(kind) != 0) continue;
+      if (mem_err[slot] == ERR_UNC) continue;
+      if (!mem_data[slot][SLOT_VALID_BIT]) begin
+        for (int o = 0; o < entry_ways(kind); o++) begin
+          if (mem_err[slot+o] != ERR_UNC && mem_data[slot+o] != '0)
+            fail($sformatf(
+                 "bank %0d set %0d way %0d holds a stale slot %h",
+                 bank,
+                 set,
+                 way + o,
+                 mem_data[slot+o]
+                 ));
+        end
+        continue;
+      end
+      if (!entry_ok(bank, set, way, kind)) begin
+        fail($sformatf("bank %0d set %0d way %0d holds a broken entry", bank, set, way));
+        continue;
+      end
+      payload = payload_at(bank, set, way, entry_ways(kind));
+      vrf = field_of(payload, 0, VRF_BITS);
+      len = field_of(payload, VRF_BITS, len_width(kind));
+      tag = field_of(payload, VRF_BITS + len_width(kind), tag_width(kind));
+      addr = address_of(c, tag, set[SET_BITS-1:0] ^ hash_of(bank, c, vrf, tag));
+      key = make_key(family_of_class(c), vrf, len, mask_to(addr, len));
+      top = (cfg_p[c] > len) ? cfg_p[c] : len;
+      if (mask_to(addr, top) != addr) fail("entry tag has bits beyond its copy");
+      if (!ref_nh.exists(key)) begin
+        fail($sformatf(
+             "bank %0d set %0d way %0d holds an unknown route %h/%0d vrf %0d",
+             bank,
+             set,
+             way,
+             addr,
+             len,
+             vrf
+             ));
+        continue;
+      end
+      if (field_of(payload, VRF_BITS + len_width(kind) + tag_width(kind), NH_BITS) != ref_nh[key])
+        fail($sformatf("route %h/%0d has the wrong next hop", addr, len));
+      if (class_for(family_of_class(c), len) != c) fail("route stored in the wrong class");
+      copy_key = {key, addr};
+      if (seen.exists(copy_key)) fail($sformatf("copy %h of a /%0d stored twice", addr, len));
+      seen[copy_key]   = 1;
+      bank_copies[key] = bank_copies.exists(key) ? bank_copies[key] + 1 : 1;
+    end
+
+    for (int i = 0; i < OVF_DEPTH; i++) begin
+      key_t key;
+      if (!ovf_valid[i]) continue;
+      key = make_key(ovf_family[i], ovf_vrf[i], ovf_len[i], mask_to(ovf_addr[i], ovf_len[i]));
+      if (!ref_nh.exists(key)) fail($sformatf("overflow entry %0d holds an unknown route", i));
+      else if (ovf_nh[i] != ref_nh[key]) fail($sformatf("overflow entry %0d next hop wrong", i));
+      ovf_copies[key] = ovf_copies.exists(key) ? ovf_copies[key] + 1 : 1;
+    end
+
+    foreach (ref_nh[key]) begin
+      int family = key[KEY_BITS-1];
+      logic [VRF_BITS-1:0] vrf = key[KEY_BITS-2-:VRF_BITS];
+      int len = key[ADDR_BITS+:LEN_BITS];
+      int in_banks = bank_copies.exists(key) ? bank_copies[key] : 0;
+      int in_ovf = ovf_copies.exists(key) ? ovf_copies[key] : 0;
+      if (len == 0) begin
+        if (!def_valid[family][vrf] || def_nh[family][vrf] != ref_nh[key])
+          fail($sformatf("default of family %0d vrf %0d missing or wrong", family, vrf));
+        continue;
+      end
+      if (in_ovf > 1) fail("route held twice in the overflow store");
+      if (!((in_ovf == 1 && in_banks == 0) || (in_ovf == 0 && in_banks == copies_for(
+              family, len
+          ) && in_banks > 0)))
+        fail($sformatf(
+             "route %h/%0d vrf %0d: %0d bank copies (want %0d), %0d overflow",
+             key[ADDR_BITS-1:0],
+             len,
+             vrf,
+             in_banks,
+             copies_for(
+                 family, len
+             ),
+             in_ovf
+             ));
+    end
+
+    for (int f = 0; f < 2; f++) begin
+      for (int v = 0; v < VRFS; v++) begin
+        if (def_valid[f][v] && def_err[f][v] != ERR_UNC && !ref_nh.exists(
+                make_key(f, v[VRF_BITS-1:0], 0, '0)
+            ))
+          fail($sformatf("stale default family %0d vrf %0d", f, v));
+      end
+    end
+
+    foreach (poison_word[slot]) begin
+      if (mem_err[slot] != ERR_UNC || {mem_check[slot], mem_data[slot]} != poison_word[slot])
+        fail($sformatf("poisoned slot %0d changed", slot));
+    end
+
+    if (pend_active) fail("pending register left set");
+    if (flush_active) fail("flush register left set");
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands
+
+  int stat_count[string];
+  int stat_max[string];
+  int stat_total[string];
+  int status_seen[NUM_STATUS];
+
+  function automatic void note_slots(string name, int slots);
+    if (!stat_count.exists(name)) begin
+      stat_count[name] = 0;
+      stat_max[name]   = 0;
+      stat_total[name] = 0;
+    end
+    stat_count[name]++;
+    stat_total[name] += slots;
+    if (slots > stat_max[name]) stat_max[name] = slots;
+  endfunction
+
+  task automatic issue_command(input int op, input int family, input logic [VRF_BITS-1:0] vrf,
+                               input int len, input logic [ADDR_BITS-1:0] addr,
+                               input logic [NH_BITS-1:0] nh, input bit space, input int bank,
+                               input int index, input int way, input logic [63:0] wdata,
+                               output int status, output int slots);
+    longint start_cycle;
+    int slots_before = ins_slots + del_slots;
+    cur_op = op;
+    cur_family = family;
+    cur_vrf = vrf;
+    cur_len = len;
+    cur_addr = mask_to(addr, len);
+    cur_copies = copies_for(family, len);
+    cur_loc_way = way;
+    cur_loc_bank = bank;
+    cur_loc_set = index;
+    @(posedge clk);
+    cmd_op <= op[3:0];
+    cmd_family <= family[0];
+    cmd_vrf <= vrf;
+    cmd_len <= len[LEN_BITS-1:0];
+    cmd_addr <= (op == OP_WRITE_SLOT) ? addr : mask_to(addr, len);
+    cmd_nh <= nh;
+    cmd_loc_space <= space;
+    cmd_loc_bank <= bank[BANK_BITS-1:0];
+    cmd_loc_index <= index[LOC_INDEX_BITS-1:0];
+    cmd_loc_way <= way[WAY_BITS-1:0];
+    cmd_wdata <= wdata;
+    if (op == OP_INSERT) ins_start_valid <= 1'b1;
+    else del_start_valid <= 1'b1;
+    start_cycle = cycle;
+    do
+      @(posedge clk);
+    while (!((ins_start_valid && ins_start_ready) || (del_start_valid && del_start_ready)));
+    ins_start_valid <= 1'b0;
+    del_start_valid <= 1'b0;
+    do begin
+      @(posedge clk);
+      if (cycle - start_cycle > COMMAND_TIMEOUT) $fatal(1, "command %0d never completed", op);
+    end while (!(ins_done_valid || del_done_valid));
+    status = (op == OP_INSERT) ? ins_done_status : del_done_status;
+    if (ins_done_valid && del_done_valid) fail("both engines completed at once");
+    if ((op == OP_INSERT) != ins_done_valid) fail("completion from the wrong engine");
+    slots = ins_slots + del_slots - slots_before;
+    status_seen[status]++;
+    cur_op = 0;
+  endtask
+
+  function automatic string status_name(int status);
+    case (status)
+      ST_OK: return "OK";
+      ST_EXISTS: return "EXISTS";
+      ST_NOT_FOUND: return "NOT_FOUND";
+      ST_FULL: return "FULL";
+      default: return $sformatf("status %0d", status);
+    endcase
+  endfunction
+
+  // Insert, delete or modify with the expected outcome from the reference
+  task automatic route_command(input int op, input int family, input logic [VRF_BITS-1:0] vrf,
+                               input int len, input logic [ADDR_BITS-1:0] raw_addr,
+                               input logic [NH_BITS-1:0] nh, output int status);
+    logic [ADDR_BITS-1:0] addr = mask_to(raw_addr, len);
+    key_t key = make_key(family, vrf, len, addr);
+    bit present = ref_nh.exists(key);
+    int copies = copies_for(family, len);
+    int c = class_for(family, len);
+    bit room = 1;
+    bit ovf_room = (ovf_free_index() >= 0);
+    int slots;
+
+    // Room for every copy, before any is written
+    if (op == OP_INSERT && copies > 0) begin
+      for (int i = 0; i < copies; i++) begin
+        logic [ADDR_BITS-1:0] copy = copy_addr(family, len, addr, i);
+        bit copy_room = 0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (own_en[b] && own_class[b] == c && has_room(b, set_of(b, c, vrf, copy), kind_of(c)))
+            copy_room = 1;
+        end
+        if (!copy_room) room = 0;
+      end
+    end
+
+    issue_command(op, family, vrf, len, addr, nh, 0, 0, 0, 0, '0, status, slots);
+
+    case (op)
+      OP_INSERT: begin
+        if (present) begin
+          if (status != ST_EXISTS)
+            fail($sformatf("insert of a present route gave %s", status_name(status)));
+        end else if (status == ST_OK) begin
+          ref_nh[key] = nh;
+        end else if (status == ST_FULL) begin
+          if (ovf_room) fail("FULL with a free overflow entry");
+          if (copies == 1 && room) fail("FULL although a candidate row had room");
+        end else begin
+          fail($sformatf("insert gave %s", status_name(status)));
+        end
+      end
+      OP_DELETE: begin
+        if (status != (present ? ST_OK : ST_NOT_FOUND))
+          fail(
+              $sformatf(
+              "delete of %s route gave %s", present ? "a present" : "an absent", status_name(status)
+              ));
+        if (present) ref_nh.delete(key);
+      end
+      default: begin
+        if (status != (present ? ST_OK : ST_NOT_FOUND))
+          fail(
+              $sformatf(
+              "modify of %s route gave %s", present ? "a present" : "an absent", status_name(status)
+              ));
+        if (present) ref_nh[key] = nh;
+      end
+    endcase
+
+    check_table();
+
+    // Where the route went and what it cost
+    if (op == OP_INSERT && status == ST_OK && len > 0) begin
+      if (ovf_copies.exists(key) && copies == 1 && room)
+        fail("single-copy route spilled although a candidate row had room");
+      if (ovf_copies.exists(key)) note_slots("insert to overflow", slots);
+      else if (copies == 1) begin
+        note_slots("insert, one copy", slots);
+        if (slots > 2) fail($sformatf("insert of one copy took %0d slots", slots));
+      end else begin
+        note_slots($sformatf("insert, %0d copies", copies), slots);
+        if (slots > 2 * copies + 2)
+          fail($sformatf("insert of %0d copies took %0d slots", copies, slots));
+      end
+    end else if (op != OP_INSERT && status == ST_OK && len > 0) begin
+      int n = (copies > 0) ? copies : 1;
+      note_slots($sformatf("%s, %0d copies", op == OP_DELETE ? "delete" : "modify", n), slots);
+      if (slots > 2 * n + 1)
+        fail($sformatf("delete/modify of %0d copies took %0d slots", n, slots));
+    end else if (op == OP_INSERT && status == ST_EXISTS) begin
+      note_slots("insert, exists", slots);
+    end else if (status == ST_NOT_FOUND) begin
+      note_slots("delete/modify, not found", slots);
+    end
+  endtask
+
+  task automatic expect_route(input int op, input int family, input int vrf, input int len,
+                              input logic [ADDR_BITS-1:0] addr, input int nh, input int expected);
+    int status;
+    route_command(op, family, vrf[VRF_BITS-1:0], len, addr, nh[NH_BITS-1:0], status);
+    if (status != expected)
+      fail(
+          $sformatf(
+          "op %0d of /%0d gave %s, expected %s", op, len, status_name(status), status_name(expected)
+          ));
+  endtask
+
+  // Address with the given top bits, left aligned
+  function automatic logic [ADDR_BITS-1:0] addr_top(int family, longint value, int bits);
+    logic [ADDR_BITS-1:0] addr = '0;
+    for (int i = 0; i < bits; i++) addr[ADDR_BITS-1-i] = value[bits-1-i];
+    return addr;
+  endfunction
+
+  function automatic logic [ADDR_BITS-1:0] random_addr();
+    logic [ADDR_BITS-1:0] addr;
+    for (int i = 0; i < ADDR_BITS; i += 32) addr = (addr << 32) | ADDR_BITS'($urandom);
+    return addr;
+  endfunction
+
+  function automatic void clear_routes();
+    ref_nh.delete();
+    clear_table();
+  endfunction
+
+  function automatic void set_classes_off();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg_en[c]  = 0;
+      cfg_min[c] = 0;
+      cfg_max[c] = 0;
+      cfg_p[c]   = 0;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      own_en[b] = 0;
+      own_class[b] = 0;
+    end
+  endfunction
+
+  function automatic void set_class(int c, int min_len, int max_len, int p, int first_bank,
+                                    int last_bank);
+    cfg_en[c]  = 1;
+    cfg_min[c] = min_len;
+    cfg_max[c] = max_len;
+    cfg_p[c]   = p;
+    for (int b = first_bank; b <= last_bank; b++) begin
+      own_en[b] = 1;
+      own_class[b] = c;
+    end
+  endfunction
+
+  // A random route of the family, lengths from the list
+  task automatic churn(input int family, input int commands, input int vrfs, input int lengths[$]);
+    key_t keys[$];
+    for (int n = 0; n < commands; n++) begin
+      int choice = $urandom % 10;
+      int op;
+      int len;
+      logic [VRF_BITS-1:0] vrf;
+      logic [ADDR_BITS-1:0] addr;
+      int status;
+      case (n % 64)
+        0: stall_percent = 0;
+        16: stall_percent = 70;
+        32: stall_percent = 30;
+        default: ;
+      endcase
+      stall_period = (n % 64 >= 48);
+      keys.delete();
+      foreach (ref_nh[key]) if (key[KEY_BITS-1] == family[0]) keys.push_back(key);
+      if (choice < 6 || keys.size() == 0) begin
+        op   = OP_INSERT;
+        len  = lengths[$urandom%lengths.size()];
+        vrf  = $urandom % vrfs;
+        addr = random_addr();
+        if (choice == 0 && keys.size() > 0) begin
+          key_t key = keys[$urandom%keys.size()];
+          len  = key[ADDR_BITS+:LEN_BITS];
+          vrf  = key[KEY_BITS-2-:VRF_BITS];
+          addr = key[ADDR_BITS-1:0];
+        end
+      end else begin
+        key_t key = keys[$urandom%keys.size()];
+        op   = (choice < 8) ? OP_DELETE : OP_MODIFY;
+        len  = key[ADDR_BITS+:LEN_BITS];
+        vrf  = key[KEY_BITS-2-:VRF_BITS];
+        addr = key[ADDR_BITS-1:0];
+        if ($urandom % 8 == 0) addr = random_addr();
+      end
+      route_command(op, family, vrf, len, addr, NH_BITS'($urandom), status);
+    end
+    stall_percent = 0;
+    stall_period  = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed pieces
+
+  task automatic basic_route(input int family, input int len, input logic [ADDR_BITS-1:0] addr);
+    expect_route(OP_INSERT, family, 1, len, addr, 3, ST_OK);
+    expect_route(OP_INSERT, family, 1, len, addr, 4, ST_EXISTS);
+    expect_route(OP_MODIFY, family, 1, len, addr, 7, ST_OK);
+    expect_route(OP_DELETE, family, 1, len, addr, 0, ST_OK);
+    expect_route(OP_DELETE, family, 1, len, addr, 0, ST_NOT_FOUND);
+    expect_route(OP_MODIFY, family, 1, len, addr, 1, ST_NOT_FOUND);
+  endtask
+
+  task automatic default_route(input int family);
+    int vrf = VRFS - 1;
+    expect_route(OP_INSERT, family, vrf, 0, '0, 5, ST_OK);
+    expect_route(OP_INSERT, family, vrf, 0, '0, 6, ST_EXISTS);
+    expect_route(OP_MODIFY, family, vrf, 0, '0, 2, ST_OK);
+    expect_route(OP_DELETE, family, vrf, 0, '0, 0, ST_OK);
+    expect_route(OP_DELETE, family, vrf, 0, '0, 0, ST_NOT_FOUND);
+    expect_route(OP_MODIFY, family, vrf, 0, '0, 0, ST_NOT_FOUND);
+
+    // An uncorrectable default counts as absent
+    def_valid[family][vrf] = 1'b1;
+    def_err[family][vrf]   = ERR_UNC;
+    expect_route(OP_DELETE, family, vrf, 0, '0, 0, ST_NOT_FOUND);
+    expect_route(OP_INSERT, family, vrf, 0, '0, 9, ST_OK);
+    if (def_err[family][vrf] != ERR_NONE) fail("poisoned default not rewritten");
+    expect_route(OP_DELETE, family, vrf, 0, '0, 0, ST_OK);
+  endtask
+
+  // Error classes in a row the insert writes
+  task automatic error_rows(input int family, input int len, input logic [ADDR_BITS-1:0] addr);
+    int c = class_for(family, len);
+    int slot;
+    int poisoned;
+    logic [63:0] kept;
+    int status;
+    expect_route(OP_INSERT, family, 2, len, addr, 1, ST_OK);
+
+    // Mark every slot of the route's rows corrected, poison one free slot
+    poisoned = -1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!(own_en[b] && own_class[b] == c)) continue;
+      for (int w = 0; w < WAYS; w++) begin
+        slot = slot_index(b, set_of(b, c, 2, mask_to(addr, len)), w);
+        if (mem_data[slot][SLOT_VALID_BIT]) mem_err[slot] = ERR_CORR;
+        else if (poisoned < 0) begin
+          poisoned = slot;
+          mem_data[slot] = 64'h8000_0000_0000_0001 | 64'(w);
+          mem_err[slot] = ERR_UNC;
+          poison_word[slot] = {mem_check[slot], mem_data[slot]};
+        end
+      end
+    end
+    kept = (poisoned >= 0) ? mem_data[poisoned] : '0;
+
+    // The same row again, from a neighbour that lands on it
+    route_command(OP_INSERT, family, 2, len, addr ^ (1 << (ADDR_BITS - len)), 2, status);
+    check_table();
+    if (poisoned >= 0 && mem_data[poisoned] != kept) fail("poisoned slot rewritten");
+
+    // Read the poisoned slot back, then clear it through WRITE_SLOT
+    if (poisoned >= 0) begin
+      int slots;
+      int way = poisoned % WAYS;
+      int set = (poisoned / WAYS) % SETS;
+      int bank = poisoned / (WAYS * SETS);
+      issue_command(OP_READ_SLOT, 0, 0, 0, '0, 0, 0, bank, set, way, '0, status, slots);
+      if (status != ST_OK || del_rd_data != mem_data[poisoned] || del_rd_err != ERR_UNC ||
+          del_rd_check != mem_check[poisoned])
+        fail("READ_SLOT of a poisoned slot");
+      if (slots != 1) fail($sformatf("READ_SLOT took %0d slots", slots));
+      issue_command(OP_WRITE_SLOT, 0, 0, 0, '0, 0, 0, bank, set, way, '0, status, slots);
+      poison_word.delete(poisoned);
+      if (status != ST_OK || mem_err[poisoned] != ERR_NONE || mem_data[poisoned] != '0)
+        fail("WRITE_SLOT of a poisoned slot");
+      if (slots != 2) fail($sformatf("WRITE_SLOT took %0d slots", slots));
+    end
+    check_table();
+  endtask
+
+  // Slot access to a route entry and an overflow entry
+  task automatic slot_access(input int family, input int len, input logic [ADDR_BITS-1:0] addr);
+    int c = class_for(family, len);
+    int status;
+    int slots;
+    int found = -1;
+    logic [63:0] beat;
+    logic [ADDR_BITS-1:0] prefix;
+    int idx;
+    expect_route(OP_INSERT, family, 3, len, addr, 6, ST_OK);
+    for (int b = 0; b < NUM_BANKS && found < 0; b++) begin
+      int set;
+      if (!(own_en[b] && own_class[b] == c)) continue;
+      set = set_of(b, c, 3, mask_to(addr, len));
+      for (int w = 0; w < WAYS; w++)
+      if (exact_at(b, c, set, w, 3, len, mask_to(addr, len))) found = slot_index(b, set, w);
+    end
+    if (found < 0) fail("slot_access: route not placed");
+    else begin
+      mem_err[found] = ERR_CORR;
+      issue_command(OP_READ_SLOT, 0, 0, 0, '0, 0, 0, found / (WAYS * SETS), (found / WAYS) % SETS,
+                    found % WAYS, '0, status, slots);
+      if (status != ST_OK || del_rd_data != mem_data[found] || del_rd_err != ERR_CORR ||
+          del_rd_check != mem_check[found])
+        fail("READ_SLOT of a route entry");
+      mem_err[found] = ERR_NONE;
+    end
+    expect_route(OP_DELETE, family, 3, len, addr, 0, ST_OK);
+
+    // Overflow entry written and read back, then deleted as a route
+    idx = ovf_free_index();
+    if (idx < 0) fail("slot_access: overflow store full");
+    beat = '0;
+    beat[OVE_VALID_BIT] = 1'b1;
+    beat[OVE_FAMILY_BIT] = family[0];
+    beat[OVE_LEN_LSB+:LEN_BITS] = len[LEN_BITS-1:0];
+    beat[OVE_VRF_LSB+:VRF_BITS] = 3;
+    beat[OVE_NH_LSB+:NH_BITS] = 5;
+    prefix = mask_to(addr ^ {ADDR_BITS{1'b1}}, len);
+    issue_command(OP_WRITE_SLOT, family, 0, 0, prefix, 0, 1, 0, idx, 0, beat, status, slots);
+    if (status != ST_OK || slots != 1) fail("WRITE_SLOT of an overflow entry");
+    ref_nh[make_key(family, 3, len, prefix)] = 5;
+    check_table();
+    issue_command(OP_READ_SLOT, 0, 0, 0, '0, 0, 1, 0, idx, 0, '0, status, slots);
+    if (status != ST_OK || del_rd_data != beat || del_rd_prefix != prefix || slots != 1)
+      fail($sformatf("READ_SLOT of an overflow entry: %h %h", del_rd_data, del_rd_prefix));
+    expect_route(OP_MODIFY, family, 3, len, prefix, 8, ST_OK);
+    expect_route(OP_DELETE, family, 3, len, prefix, 0, ST_OK);
+    if (ovf_valid[idx]) fail("overflow entry not deleted");
+  endtask
+
+  // Routes in two VRFs, then a flush of one
+  task automatic flush_test(input int family, input int lengths[$]);
+    int status;
+    int slots;
+    int sets_before = flush_raises;
+    key_t keys[$];
+    for (int n = 0; n < 12; n++) begin
+      int len = lengths[n%lengths.size()];
+      int st;
+      route_command(OP_INSERT, family, (n % 2) ? 1 : 2, len, random_addr(), n, st);
+    end
+    for (int family_index = 0; family_index < 2; family_index++) begin
+      int st;
+      route_command(OP_INSERT, family_index, 1, 0, '0, 4, st);
+      route_command(OP_INSERT, family_index, 2, 0, '0, 6, st);
+    end
+    issue_command(OP_FLUSH_VRF, 0, 1, 0, '0, 0, 0, 0, 0, 0, '0, status, slots);
+    if (status != ST_OK) fail("flush failed");
+    if (flush_raises != sets_before + 1) fail("flush register not raised once");
+    note_slots("flush", slots);
+    foreach (ref_nh[key]) if (key[KEY_BITS-2-:VRF_BITS] == 1) keys.push_back(key);
+    foreach (keys[i]) ref_nh.delete(keys[i]);
+    check_table();
+  endtask
+
+  // Inserts until FULL, all OK before it. With fixed_bits the routes share
+  // their first fixed_bits prefix bits and so one row group; otherwise they
+  // are random of length 1 to len.
+  task automatic fill_test(input int family, input int len, input int fixed_bits);
+    logic [ADDR_BITS-1:0] base = random_addr();
+    bit full_seen = 0;
+    int spills_before = ovf_spills;
+    for (int n = 0; n < 64 * NUM_BANKS * WAYS + OVF_DEPTH + 4 && !full_seen; n++) begin
+      logic [ADDR_BITS-1:0] addr = base;
+      int route_len = len;
+      int rest = n;
+      int status;
+      if (fixed_bits < 0) begin
+        addr = random_addr();
+        route_len = 1 + $urandom % len;
+      end else begin
+        while (rest >= (1 << (route_len - fixed_bits))) begin
+          rest -= 1 << (route_len - fixed_bits);
+          route_len--;
+        end
+        for (int i = fixed_bits; i < route_len; i++) addr[ADDR_BITS-1-i] = rest[route_len-1-i];
+      end
+      route_command(OP_INSERT, family, 0, route_len, addr, n, status);
+      if (status == ST_FULL) full_seen = 1;
+      else if (status != ST_OK && status != ST_EXISTS) fail("fill: unexpected status");
+    end
+    if (!full_seen) fail("fill never reached FULL");
+    if (ovf_spills == spills_before) fail("fill never used the overflow store");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+
+  function automatic void reset_stats();
+    pending_sets   = 0;
+    pending_clears = 0;
+  endfunction
+
+  initial begin
+    int lengths[$];
+    clear_table();
+    set_classes_off();
+    cmd_op = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+`ifdef WTN_REDUCED
+    // IPv4, one class on both banks
+    set_class(0, 1, 8, 5, 0, NUM_BANKS - 1);
+    basic_route(0, 8, addr_top(0, 'hA5, 8));
+    basic_route(0, 5, addr_top(0, 'h48, 8));
+    default_route(0);
+    default_route(1);
+
+    reset_stats();
+    expect_route(OP_INSERT, 0, 1, 3, addr_top(0, 'h60, 8), 9, ST_OK);
+    if (pending_sets != 1 || pending_clears != 1) fail("pending not set and cleared once");
+    expect_route(OP_MODIFY, 0, 1, 3, addr_top(0, 'h60, 8), 2, ST_OK);
+    expect_route(OP_DELETE, 0, 1, 3, addr_top(0, 'h60, 8), 0, ST_OK);
+    reset_stats();
+    expect_route(OP_INSERT, 0, 1, 8, addr_top(0, 'h61, 8), 9, ST_OK);
+    if (pending_sets != 0) fail("pending used for a single copy");
+
+    error_rows(0, 8, addr_top(0, 'h3C, 8));
+    slot_access(0, 7, addr_top(0, 'h92, 8));
+    lengths = '{6, 7, 8, 2, 4, 0};
+    flush_test(0, lengths);
+
+    clear_routes();
+    fill_test(0, 8, 5);
+    clear_routes();
+    lengths = '{1, 2, 3, 4, 4, 5, 6, 7, 8, 8, 0};
+    churn(0, CHURN_COMMANDS, 2, lengths);
+    if (rollback_writes == 0) fail("no expansion ever rolled back");
+
+    // IPv6 two-way entries, then lengths no class covers
+    clear_routes();
+    set_classes_off();
+    set_class(4, 1, 4, 4, 0, NUM_BANKS - 1);
+    basic_route(1, 4, addr_top(1, 'h9, 4));
+    basic_route(1, 7, addr_top(1, 'h9C, 8));
+    expect_route(OP_INSERT, 1, 0, 2, addr_top(1, 'h8, 4), 1, ST_OK);
+    fill_test(1, 4, -1);
+    clear_routes();
+    lengths = '{1, 2, 3, 4, 4, 6, 8, 0};
+    churn(1, CHURN_COMMANDS, 4, lengths);
+    lengths = '{2, 4, 6};
+    flush_test(1, lengths);
+`else
+    set_class(0, 1, 24, 24, 0, 3);
+    set_class(1, 25, 32, 25, 4, 5);
+    set_class(4, 1, 64, 48, 6, 9);
+    set_class(5, 65, 128, 80, 10, 13);
+    basic_route(0, 24, addr_top(0, 'h0A0102, 24));
+    basic_route(0, 32, addr_top(0, 'hC0A80101, 32));
+    basic_route(1, 64, addr_top(1, 'h2001_0DB8_0000_0001, 64));
+    basic_route(1, 128, random_addr());
+    basic_route(1, 100, random_addr());
+    default_route(0);
+    default_route(1);
+
+    // Widest expansion, and one past it
+    reset_stats();
+    expect_route(OP_INSERT, 0, 7, 16, addr_top(0, 'h0A0B, 16), 3, ST_OK);
+    if (pending_sets != 1 || pending_clears != 1) fail("pending not set and cleared once");
+    expect_route(OP_MODIFY, 0, 7, 16, addr_top(0, 'h0A0B, 16), 4, ST_OK);
+    expect_route(OP_DELETE, 0, 7, 16, addr_top(0, 'h0A0B, 16), 0, ST_OK);
+    expect_route(OP_INSERT, 0, 7, 15, addr_top(0, 'h0A0B, 16), 3, ST_OK);
+    expect_route(OP_DELETE, 0, 7, 15, addr_top(0, 'h0A0B, 16), 0, ST_OK);
+    expect_route(OP_INSERT, 1, 7, 44, addr_top(1, 'h2001_0DB8_123, 44), 3, ST_OK);
+    expect_route(OP_DELETE, 1, 7, 44, addr_top(1, 'h2001_0DB8_123, 44), 0, ST_OK);
+
+    error_rows(0, 30, addr_top(0, 'h0A0B0C0D, 32));
+    error_rows(1, 100, random_addr());
+    slot_access(0, 20, addr_top(0, 'h0A0B0C, 24));
+    slot_access(1, 100, random_addr());
+    lengths = '{24, 28, 32, 22, 0, 16};
+    flush_test(0, lengths);
+
+    // One row group of the /25-/32 class, then the overflow store
+    clear_routes();
+    fill_test(0, 32, 25);
+
+    clear_routes();
+    lengths = '{8, 16, 20, 22, 23, 24, 24, 24, 26, 28, 32};
+    churn(0, CHURN_COMMANDS, 3, lengths);
+    lengths = '{30, 44, 48, 56, 64, 72, 96, 128, 0};
+    churn(1, CHURN_COMMANDS, 3, lengths);
+`endif
+
+    // Slot report
+    $display("maintenance slots per operation (count, average, worst):");
+    foreach (stat_count[name]) begin
+      $display("  %-28s %5d %7.2f %4d", name, stat_count[name],
+               real'(stat_total[name]) / stat_count[name], stat_max[name]);
+    end
+    $display("statuses: OK %0d EXISTS %0d NOT_FOUND %0d FULL %0d", status_seen[ST_OK],
+             status_seen[ST_EXISTS], status_seen[ST_NOT_FOUND], status_seen[ST_FULL]);
+    $display("overflow spills %0d, rollback writes %0d, longest transaction %0d ops", ovf_spills,
+             rollback_writes, longest_transaction);
+    if (status_seen[ST_FULL] == 0 || status_seen[ST_EXISTS] == 0 || status_seen[ST_NOT_FOUND] == 0)
+      fail("some status never seen");
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  bind wtn_ins wtn_engine_chk #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) u_engine_chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(ins_start_valid),
+      .start_ready(ins_start_ready),
+      .done_valid (ins_done_valid),
+      .mq_valid   (ins_mq_valid),
+      .mq_ready   (ins_mq_ready),
+      .mq_last    (ins_mq_last),
+      .mq_data    (ins_mq_data)
+  );
+
+  bind wtn_del wtn_engine_chk #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) u_engine_chk (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(del_start_valid),
+      .start_ready(del_start_ready),
+      .done_valid (del_done_valid),
+      .mq_valid   (del_mq_valid),
+      .mq_ready   (del_mq_ready),
+      .mq_last    (del_mq_last),
+      .mq_data    (del_mq_data)
+  );
+
+endmodule

@@ -1,0 +1,787 @@
+// Delete, modify, slot access and VRF flush engine (maintenance agent 3)
+//
+// Delete and modify read the candidate rows of every copy of the route with
+// READ_KEY and rewrite each row holding an exact match, then the overflow
+// entry if copy 0 found one. Slot reads and writes go straight to one bank row
+// or overflow entry. A flush raises the flush register, sweeps every set of
+// every bank clearing the VRF's entries, then clears its overflow entries and
+// both defaults before dropping the register.
+// Not every common parameter or shared constant is used here
+/* verilator lint_off UNUSEDPARAM */
+module wtn_del #(
+    parameter NUM_BANKS    = 16,
+    parameter SET_BITS     = 12,
+    parameter WAYS         = 4,
+    parameter V4_BITS      = 32,
+    parameter V6_BITS      = 128,
+    parameter VRF_BITS     = 10,
+    parameter NH_BITS      = 20,
+    parameter OVF_DEPTH    = 128,
+    parameter REPAIR_DEPTH = 4
+) (
+    clk,
+    rst_n,
+    class_cfg,
+    bank_owner,
+    del_start_valid,
+    del_start_ready,
+    cmd_op,
+    cmd_family,
+    cmd_vrf,
+    cmd_len,
+    cmd_addr,
+    cmd_nh,
+    cmd_loc_space,
+    cmd_loc_bank,
+    cmd_loc_index,
+    cmd_loc_way,
+    cmd_wdata,
+    del_done_valid,
+    del_done_status,
+    del_rd_data,
+    del_rd_check,
+    del_rd_err,
+    del_rd_prefix,
+    del_mq_valid,
+    del_mq_ready,
+    del_mq_last,
+    del_mq_data,
+    mrsp_valid,
+    mrsp_agent,
+    mrsp_op,
+    mrsp_data
+);
+  `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam COPY_LOG_BITS = 4;
+  localparam COPY_BITS = MAX_EXPAND_LOG;
+  localparam DONE_GAP = 4;
+  localparam [LEN_BITS-1:0] ADDR_LEN = ADDR_BITS[LEN_BITS-1:0];
+  localparam [LEN_BITS-1:0] V6_HALF_LEN = V6_HALF[LEN_BITS-1:0];
+  localparam WAY_PAD = 32 - WAY_BITS;
+  localparam GAP_BITS = 3;
+  localparam PAYLOAD_TOP = V6L_PAYLOAD_BITS - 1;
+
+  // Engine states
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_DECODE = 3'd1;
+  localparam [2:0] ST_STEP = 3'd2;
+  localparam [2:0] ST_ISSUE = 3'd3;
+  localparam [2:0] ST_WAIT = 3'd4;
+  localparam [2:0] ST_DONE = 3'd5;
+
+  // Steps, each run in ST_STEP
+  localparam [3:0] STEP_BEGIN = 4'd0;
+  localparam [3:0] STEP_DEFAULT = 4'd1;
+  localparam [3:0] STEP_KEY = 4'd2;
+  localparam [3:0] STEP_KEY_WROTE = 4'd3;
+  localparam [3:0] STEP_COPY_DONE = 4'd4;
+  localparam [3:0] STEP_READ_SLOT = 4'd5;
+  localparam [3:0] STEP_WRITE_SLOT = 4'd6;
+  localparam [3:0] STEP_FLUSH_SET = 4'd7;
+  localparam [3:0] STEP_FLUSH_ROW = 4'd8;
+  localparam [3:0] STEP_FLUSH_WROTE = 4'd9;
+  localparam [3:0] STEP_FLUSH_DEF0 = 4'd10;
+  localparam [3:0] STEP_FLUSH_DEF1 = 4'd11;
+  localparam [3:0] STEP_FLUSH_END = 4'd12;
+  localparam [3:0] STEP_FINISH = 4'd13;
+
+  localparam [1:0] PICK_EXACT = 2'd1;
+  localparam [1:0] PICK_VRF = 2'd2;
+  localparam [1:0] PICK_ANY = 2'd3;
+
+  input clk;
+  input rst_n;
+  input [NUM_CLASSES*CC_BITS-1:0] class_cfg;
+  input [NUM_BANKS*BO_BITS-1:0] bank_owner;
+
+  input del_start_valid;
+  output del_start_ready;
+  input [3:0] cmd_op;
+  input cmd_family;
+  input [VRF_BITS-1:0] cmd_vrf;
+  input [LEN_BITS-1:0] cmd_len;
+  input [ADDR_BITS-1:0] cmd_addr;
+  input [NH_BITS-1:0] cmd_nh;
+  input cmd_loc_space;
+  input [BANK_BITS-1:0] cmd_loc_bank;
+  input [LOC_INDEX_BITS-1:0] cmd_loc_index;
+  input [WAY_BITS-1:0] cmd_loc_way;
+  input [SLOT_DATA_BITS-1:0] cmd_wdata;
+  output reg del_done_valid;
+  output [3:0] del_done_status;
+  output reg [SLOT_DATA_BITS-1:0] del_rd_data;
+  output reg [SLOT_CHECK_BITS-1:0] del_rd_check;
+  output reg [1:0] del_rd_err;
+  output reg [ADDR_BITS-1:0] del_rd_prefix;
+
+  output del_mq_valid;
+  input del_mq_ready;
+  output del_mq_last;
+  output [MQ_BITS-1:0] del_mq_data;
+
+  input mrsp_valid;
+  input [AGENT_BITS-1:0] mrsp_agent;
+  input [MOP_BITS-1:0] mrsp_op;
+  input [MR_BITS-1:0] mrsp_data;
+
+  // Control state
+  reg [2:0] state_reg;
+  reg [3:0] step_reg;
+  reg [COPY_BITS-1:0] copy_reg;
+  reg [SET_BITS-1:0] sweep_set_reg;
+  reg [NUM_BANKS-1:0] skip_reg;
+  reg found_reg;
+  reg ovf_done_reg;
+  reg [GAP_BITS-1:0] gap_reg;
+  reg [3:0] status_reg;
+
+  // Command and class
+  reg [3:0] op_reg;
+  reg family_reg;
+  reg [VRF_BITS-1:0] vrf_reg;
+  reg [LEN_BITS-1:0] len_reg;
+  reg [ADDR_BITS-1:0] addr_reg;
+  reg [NH_BITS-1:0] nh_reg;
+  reg space_reg;
+  reg [BANK_BITS-1:0] loc_bank_reg;
+  reg [LOC_INDEX_BITS-1:0] loc_index_reg;
+  reg [WAY_BITS-1:0] loc_way_reg;
+  reg [SLOT_DATA_BITS-1:0] wdata_reg;
+  reg [1:0] kind_reg;
+  reg [LEN_BITS-1:0] index_end_reg;
+  reg [NUM_BANKS-1:0] class_banks_reg;
+  reg [COPY_LOG_BITS-1:0] copy_bits_reg;
+  reg [NUM_BANKS-1:0] owned_reg;
+  reg [NUM_BANKS*2-1:0] bank_kinds_reg;
+  reg [1:0] pick_mode_reg;
+  reg [NUM_BANKS-1:0] pick_scope_reg;
+
+  // Captured response
+  reg ovf_exact_reg;
+  reg [OVF_IDX_BITS-1:0] ovf_exact_idx_reg;
+  reg def_valid_reg;
+  reg [1:0] def_err_reg;
+  reg pick_valid_reg;
+  reg more_reg;
+  reg [BANK_BITS-1:0] pick_bank_reg;
+  reg [WAY_BITS-1:0] pick_way_reg;
+  reg [WAYS-1:0] pick_clear_reg;
+  reg [SET_BITS-1:0] pick_set_reg;
+  reg [WAYS*SLOT_DATA_BITS-1:0] row_data_reg;
+  reg [WAYS*SLOT_CHECK_BITS-1:0] row_check_reg;
+  reg [WAYS*2-1:0] row_err_reg;
+  reg ove_valid_reg;
+  reg ove_family_reg;
+  reg [VRF_BITS-1:0] ove_vrf_reg;
+  reg [LEN_BITS-1:0] ove_len_reg;
+  reg [ADDR_BITS-1:0] ove_addr_reg;
+  reg [NH_BITS-1:0] ove_nh_reg;
+
+  // Request register
+  reg mq_valid_reg;
+  reg mq_last_reg;
+  reg [MOP_BITS-1:0] mq_op_reg;
+  reg mq_family_reg;
+  reg [VRF_BITS-1:0] mq_vrf_reg;
+  reg [LEN_BITS-1:0] mq_len_reg;
+  reg [ADDR_BITS-1:0] mq_addr_reg;
+  reg [NUM_BANKS-1:0] mq_mask_reg;
+  reg [SET_BITS-1:0] mq_set_reg;
+  reg [ROW_BITS-1:0] mq_row_reg;
+  reg [WAYS-1:0] mq_raw_reg;
+  reg [WAYS-1:0] mq_old_valid_reg;
+  reg [NH_BITS-1:0] mq_nh_reg;
+  reg mq_evalid_reg;
+  reg [OVF_IDX_BITS-1:0] mq_idx_reg;
+
+  wire issue = mq_valid_reg && del_mq_ready;
+  wire response = (state_reg == ST_WAIT) && mrsp_valid && (mrsp_agent == AGENT_DEL) &&
+      (mrsp_op == mq_op_reg);
+  wire is_modify = (op_reg == OP_MODIFY);
+  wire is_route = (op_reg == OP_DELETE) || is_modify;
+
+  assign del_start_ready = (state_reg == ST_IDLE);
+  assign del_done_status = status_reg;
+  assign del_mq_valid = mq_valid_reg;
+  assign del_mq_last = mq_last_reg;
+  assign del_mq_data = {
+    1'b0,
+    mq_idx_reg,
+    mq_evalid_reg,
+    mq_nh_reg,
+    mq_old_valid_reg,
+    mq_raw_reg,
+    mq_row_reg,
+    {NUM_BANKS{mq_set_reg}},
+    mq_mask_reg,
+    mq_addr_reg,
+    mq_len_reg,
+    mq_vrf_reg,
+    mq_family_reg,
+    mq_op_reg
+  };
+
+  // Class of the route
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A route no class covers has an empty bank mask already
+  wire class_found;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] class_kind;
+  wire [LEN_BITS-1:0] class_index_end;
+  wire [NUM_BANKS-1:0] class_banks;
+  wire [COPY_LOG_BITS-1:0] class_copy_bits;
+  wire class_spill;
+
+  wtn_ins_class #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) u_class (
+      .class_cfg (class_cfg),
+      .bank_owner(bank_owner),
+      .family    (family_reg),
+      .len       (len_reg),
+      .found     (class_found),
+      .kind      (class_kind),
+      .index_end (class_index_end),
+      .bank_mask (class_banks),
+      .copy_bits (class_copy_bits),
+      .spill     (class_spill)
+  );
+
+  // Owned banks and their entry widths, for the flush sweep
+  reg [NUM_BANKS-1:0] owned;
+  reg [NUM_BANKS*2-1:0] bank_kinds;
+  reg [BO_BITS-1:0] owner_word;
+  reg [CC_BITS-1:0] owner_class;
+  integer bank;
+
+  always @* begin
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      owner_word  = bank_owner[bank*BO_BITS+:BO_BITS];
+      owner_class = class_cfg[owner_word[CLASS_BITS-1:0]*CC_BITS+:CC_BITS];
+      owned[bank] = owner_word[BO_BITS-1] && owner_class[CC_VALID_BIT];
+      if (owner_word[CLASS_BITS-1] == FAMILY_V4) begin
+        bank_kinds[bank*2+:2] = KIND_V4;
+      end else if (owner_class[CC_MAX_LSB+:LEN_BITS] <= V6_HALF_LEN) begin
+        bank_kinds[bank*2+:2] = KIND_V6S;
+      end else begin
+        bank_kinds[bank*2+:2] = KIND_V6L;
+      end
+    end
+  end
+
+  // Response analysis
+  wire pick_valid;
+  wire pick_more;
+  wire [BANK_BITS-1:0] pick_bank;
+  wire [WAY_BITS-1:0] pick_way;
+  wire [WAYS-1:0] pick_clear;
+  wire [SET_BITS-1:0] pick_set;
+  wire [WAYS*SLOT_DATA_BITS-1:0] pick_row_data;
+  wire [WAYS*SLOT_CHECK_BITS-1:0] pick_row_check;
+  wire [WAYS*2-1:0] pick_row_err;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Existence is an insert question
+  wire pick_exact_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wtn_ins_pick #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) u_pick (
+      .rsp_data  (mrsp_data),
+      .scope     (pick_scope_reg),
+      .kinds     (bank_kinds_reg),
+      .mode      (pick_mode_reg),
+      .vrf       (vrf_reg),
+      .exact_any (pick_exact_any),
+      .more      (pick_more),
+      .pick_valid(pick_valid),
+      .pick_bank (pick_bank),
+      .pick_way  (pick_way),
+      .pick_clear(pick_clear),
+      .pick_set  (pick_set),
+      .row_data  (pick_row_data),
+      .row_check (pick_row_check),
+      .row_err   (pick_row_err)
+  );
+
+  // Copy addresses
+  wire [COPY_BITS-1:0] last_copy = ~({COPY_BITS{1'b1}} << copy_bits_reg);
+  wire [LEN_BITS-1:0] copy_shift = ADDR_LEN - index_end_reg;
+  wire [ADDR_BITS-1:0] next_copy_addr = addr_reg |
+      ({{(ADDR_BITS - COPY_BITS) {1'b0}}, copy_reg + 1'b1} << copy_shift);
+  wire [ADDR_BITS-1:0] this_copy_addr = addr_reg |
+      ({{(ADDR_BITS - COPY_BITS) {1'b0}}, copy_reg} << copy_shift);
+  wire ovf_hit_now = ovf_exact_reg && (copy_reg == {COPY_BITS{1'b0}}) && !ovf_done_reg;
+
+  // Entry payload of the picked way, left aligned, with the next hop replaced
+  reg [V6L_PAYLOAD_BITS-1:0] payload;
+  integer entry_ways;
+  integer entry_start;
+  integer entry_offset;
+  reg [ROW_BITS-1:0] write_row;
+  reg [WAYS-1:0] write_raw;
+  reg [WAYS-1:0] old_valid;
+  reg in_entry;
+  reg [SLOT_DATA_BITS-1:0] slot_data;
+  integer way;
+
+  always @* begin
+    case (kind_reg)
+      KIND_V6S: entry_ways = 2;
+      KIND_V6L: entry_ways = 4;
+      default:  entry_ways = 1;
+    endcase
+
+    entry_start = {{WAY_PAD{1'b0}}, pick_way_reg};
+    payload = {V6L_PAYLOAD_BITS{1'b0}};
+    for (way = 0; way < WAYS; way = way + 1) begin
+      entry_offset = way - entry_start;
+      if ((way >= entry_start) && (way < entry_start + entry_ways)) begin
+        payload[PAYLOAD_TOP-entry_offset*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS] =
+            row_data_reg[way*SLOT_DATA_BITS+:SLOT_PAYLOAD_BITS];
+      end
+    end
+    case (kind_reg)
+      KIND_V6S: payload[V6L_PAYLOAD_BITS-V6S_USED_BITS+:NH_BITS] = nh_reg;
+      KIND_V6L: payload[V6L_PAYLOAD_BITS-V6L_USED_BITS+:NH_BITS] = nh_reg;
+      default:  payload[V6L_PAYLOAD_BITS-V4_USED_BITS+:NH_BITS] = nh_reg;
+    endcase
+
+    for (way = 0; way < WAYS; way = way + 1) begin
+      old_valid[way] = row_data_reg[way*SLOT_DATA_BITS+SLOT_VALID_BIT];
+      entry_offset = way - entry_start;
+      in_entry = (way >= entry_start) && (way < entry_start + entry_ways);
+      slot_data = row_data_reg[way*SLOT_DATA_BITS+:SLOT_DATA_BITS];
+      write_raw[way] = (row_err_reg[way*2+:2] == ERR_UNC);
+      if ((op_reg == OP_WRITE_SLOT) && (way == {{WAY_PAD{1'b0}}, loc_way_reg})) begin
+        slot_data = wdata_reg;
+        write_raw[way] = 1'b0;
+      end else if (op_reg == OP_FLUSH_VRF) begin
+        if (pick_clear_reg[way]) begin
+          slot_data = {SLOT_DATA_BITS{1'b0}};
+        end
+      end else if (is_route && in_entry && !write_raw[way]) begin
+        if (is_modify) begin
+          slot_data[SLOT_PAYLOAD_BITS-1:0] =
+              payload[PAYLOAD_TOP-entry_offset*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS];
+        end else begin
+          slot_data = {SLOT_DATA_BITS{1'b0}};
+        end
+      end
+      write_row[way*SLOT_BITS+:SLOT_BITS] = {
+        row_check_reg[way*SLOT_CHECK_BITS+:SLOT_CHECK_BITS], slot_data
+      };
+    end
+  end
+
+  // Next operation
+  reg plan_op_valid;
+  reg [MOP_BITS-1:0] plan_op;
+  reg plan_last;
+  reg plan_family;
+  reg [ADDR_BITS-1:0] plan_addr;
+  reg [LEN_BITS-1:0] plan_len;
+  reg [VRF_BITS-1:0] plan_vrf;
+  reg [NUM_BANKS-1:0] plan_mask;
+  reg [SET_BITS-1:0] plan_set;
+  reg [NH_BITS-1:0] plan_nh;
+  reg plan_evalid;
+  reg [OVF_IDX_BITS-1:0] plan_idx;
+  reg [3:0] plan_step;
+  reg [3:0] plan_status;
+  reg [1:0] plan_mode;
+  reg [NUM_BANKS-1:0] plan_scope;
+  reg [COPY_BITS-1:0] plan_copy;
+  reg [SET_BITS-1:0] plan_sweep_set;
+  reg [NUM_BANKS-1:0] plan_skip;
+  reg plan_found;
+  reg plan_ovf_done;
+  reg copy_done;
+
+  always @* begin
+    plan_op_valid = 1'b1;
+    plan_op = MOP_NOP;
+    plan_last = 1'b1;
+    plan_family = family_reg;
+    plan_addr = this_copy_addr;
+    plan_len = len_reg;
+    plan_vrf = vrf_reg;
+    plan_mask = {NUM_BANKS{1'b0}};
+    plan_mask[pick_bank_reg] = 1'b1;
+    plan_set = pick_set_reg;
+    plan_nh = is_modify ? nh_reg : {NH_BITS{1'b0}};
+    plan_evalid = is_modify;
+    plan_idx = ovf_exact_idx_reg;
+    plan_step = STEP_FINISH;
+    plan_status = status_reg;
+    plan_mode = PICK_EXACT;
+    plan_scope = class_banks_reg & ~skip_reg;
+    plan_copy = copy_reg;
+    plan_sweep_set = sweep_set_reg;
+    plan_skip = skip_reg;
+    plan_found = found_reg;
+    plan_ovf_done = ovf_done_reg;
+    copy_done = 1'b0;
+
+    case (step_reg)
+      STEP_BEGIN: begin
+        case (op_reg)
+          OP_READ_SLOT, OP_WRITE_SLOT: begin
+            plan_mask = {NUM_BANKS{1'b0}};
+            plan_mask[loc_bank_reg] = 1'b1;
+            plan_set = loc_index_reg[SET_BITS-1:0];
+            plan_idx = loc_index_reg[OVF_IDX_BITS-1:0];
+            plan_mode = PICK_ANY;
+            plan_scope = plan_mask;
+            plan_step = (op_reg == OP_READ_SLOT) ? STEP_READ_SLOT : STEP_WRITE_SLOT;
+            if (space_reg == SPACE_OVF) begin
+              if (op_reg == OP_READ_SLOT) begin
+                plan_op = MOP_OVF_READ;
+              end else begin
+                plan_op = MOP_OVF_WRITE;
+                plan_evalid = wdata_reg[OVE_VALID_BIT];
+                plan_family = wdata_reg[OVE_FAMILY_BIT];
+                plan_len = wdata_reg[OVE_LEN_LSB+:LEN_BITS];
+                plan_vrf = wdata_reg[OVE_VRF_LSB+:VRF_BITS];
+                plan_nh = wdata_reg[OVE_NH_LSB+:NH_BITS];
+                plan_addr = addr_reg;
+                plan_status = ST_OK;
+                plan_step = STEP_FINISH;
+              end
+            end else begin
+              plan_op   = MOP_READ_SETS;
+              plan_last = (op_reg == OP_READ_SLOT);
+            end
+          end
+
+          OP_FLUSH_VRF: begin
+            plan_op = MOP_FLUSH;
+            plan_evalid = 1'b1;
+            plan_step = STEP_FLUSH_SET;
+          end
+
+          default: begin
+            plan_last   = 1'b0;
+            plan_status = ST_NOT_FOUND;
+            if (len_reg == {LEN_BITS{1'b0}}) begin
+              plan_op   = MOP_DEF_READ;
+              plan_step = STEP_DEFAULT;
+            end else begin
+              plan_op   = MOP_READ_KEY;
+              plan_step = STEP_KEY;
+            end
+          end
+        endcase
+      end
+
+      STEP_DEFAULT: begin
+        if (def_valid_reg && (def_err_reg != ERR_UNC)) begin
+          plan_op = MOP_DEF_WRITE;
+          plan_status = ST_OK;
+        end
+      end
+
+      STEP_KEY: begin
+        if (pick_valid_reg) begin
+          plan_op = MOP_WRITE_ROW;
+          plan_last = !(more_reg || ovf_hit_now);
+          plan_skip = skip_reg;
+          plan_skip[pick_bank_reg] = 1'b1;
+          plan_found = 1'b1;
+          plan_step = STEP_KEY_WROTE;
+        end else if (ovf_hit_now) begin
+          plan_op = MOP_OVF_WRITE;
+          plan_found = 1'b1;
+          plan_ovf_done = 1'b1;
+          plan_step = STEP_COPY_DONE;
+        end else begin
+          plan_step = STEP_COPY_DONE;
+        end
+      end
+
+      STEP_KEY_WROTE: begin
+        if (more_reg) begin
+          plan_op   = MOP_READ_KEY;
+          plan_last = 1'b0;
+          plan_step = STEP_KEY;
+        end else if (ovf_hit_now) begin
+          plan_op = MOP_OVF_WRITE;
+          plan_ovf_done = 1'b1;
+          plan_step = STEP_COPY_DONE;
+        end else begin
+          copy_done = 1'b1;
+        end
+      end
+
+      STEP_COPY_DONE: begin
+        copy_done = 1'b1;
+      end
+
+      STEP_READ_SLOT: begin
+        plan_op_valid = 1'b0;
+        plan_status   = ST_OK;
+      end
+
+      STEP_WRITE_SLOT: begin
+        plan_op = MOP_WRITE_ROW;
+        plan_status = ST_OK;
+      end
+
+      STEP_FLUSH_SET, STEP_FLUSH_WROTE: begin
+        if ((step_reg == STEP_FLUSH_WROTE) && !more_reg) begin
+          if (sweep_set_reg == {SET_BITS{1'b1}}) begin
+            plan_op   = MOP_OVF_FLUSH;
+            plan_step = STEP_FLUSH_DEF0;
+          end else begin
+            plan_sweep_set = sweep_set_reg + 1'b1;
+            plan_op = MOP_READ_SETS;
+            plan_last = 1'b0;
+            plan_step = STEP_FLUSH_ROW;
+          end
+        end else begin
+          plan_op   = MOP_READ_SETS;
+          plan_last = 1'b0;
+          plan_step = STEP_FLUSH_ROW;
+        end
+        plan_mask  = {NUM_BANKS{1'b1}};
+        plan_set   = plan_sweep_set;
+        plan_mode  = PICK_VRF;
+        plan_scope = owned_reg;
+      end
+
+      STEP_FLUSH_ROW: begin
+        plan_step = STEP_FLUSH_WROTE;
+        if (pick_valid_reg) begin
+          plan_op = MOP_WRITE_ROW;
+        end
+      end
+
+      STEP_FLUSH_DEF0, STEP_FLUSH_DEF1: begin
+        plan_op = MOP_DEF_WRITE;
+        plan_evalid = 1'b0;
+        plan_nh = {NH_BITS{1'b0}};
+        plan_family = (step_reg == STEP_FLUSH_DEF1);
+        plan_step = (step_reg == STEP_FLUSH_DEF1) ? STEP_FLUSH_END : STEP_FLUSH_DEF1;
+      end
+
+      STEP_FLUSH_END: begin
+        plan_op = MOP_FLUSH;
+        plan_evalid = 1'b0;
+        plan_status = ST_OK;
+      end
+
+      default: begin
+        plan_op_valid = 1'b0;
+      end
+    endcase
+
+    // Next copy, or the end of a delete or modify
+    if (copy_done) begin
+      if (copy_reg == last_copy) begin
+        plan_op_valid = 1'b0;
+        plan_status   = found_reg ? ST_OK : ST_NOT_FOUND;
+      end else begin
+        plan_copy = copy_reg + 1'b1;
+        plan_addr = next_copy_addr;
+        plan_skip = {NUM_BANKS{1'b0}};
+        plan_op = MOP_READ_KEY;
+        plan_last = 1'b0;
+        plan_scope = class_banks_reg;
+        plan_step = STEP_KEY;
+      end
+    end
+  end
+
+  // Engine sequence
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      step_reg <= STEP_BEGIN;
+      mq_valid_reg <= 1'b0;
+      del_done_valid <= 1'b0;
+      gap_reg <= {GAP_BITS{1'b0}};
+    end else begin
+      del_done_valid <= 1'b0;
+      if (issue) begin
+        gap_reg <= 1;
+      end else if (gap_reg < DONE_GAP) begin
+        gap_reg <= gap_reg + 1'b1;
+      end
+
+      case (state_reg)
+        ST_IDLE: begin
+          if (del_start_valid) begin
+            state_reg <= ST_DECODE;
+            step_reg  <= STEP_BEGIN;
+          end
+        end
+
+        ST_DECODE: begin
+          state_reg <= ST_STEP;
+        end
+
+        ST_STEP: begin
+          step_reg <= plan_step;
+          if (plan_op_valid) begin
+            mq_valid_reg <= 1'b1;
+            state_reg <= ST_ISSUE;
+          end else begin
+            state_reg <= ST_DONE;
+          end
+        end
+
+        ST_ISSUE: begin
+          if (issue) begin
+            mq_valid_reg <= 1'b0;
+            if ((mq_op_reg == MOP_READ_KEY) || (mq_op_reg == MOP_READ_SETS) ||
+                (mq_op_reg == MOP_DEF_READ) || (mq_op_reg == MOP_OVF_READ)) begin
+              state_reg <= ST_WAIT;
+            end else if (step_reg == STEP_FINISH) begin
+              state_reg <= ST_DONE;
+            end else begin
+              state_reg <= ST_STEP;
+            end
+          end
+        end
+
+        ST_WAIT: begin
+          if (response) begin
+            state_reg <= ST_STEP;
+          end
+        end
+
+        ST_DONE: begin
+          if (gap_reg >= DONE_GAP) begin
+            del_done_valid <= 1'b1;
+            state_reg <= ST_IDLE;
+          end
+        end
+
+        default: begin
+          state_reg <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Command, plan and response registers
+  always @(posedge clk) begin
+    if ((state_reg == ST_IDLE) && del_start_valid) begin
+      op_reg <= cmd_op;
+      family_reg <= cmd_family;
+      vrf_reg <= cmd_vrf;
+      len_reg <= cmd_len;
+      nh_reg <= cmd_nh;
+      space_reg <= cmd_loc_space;
+      loc_bank_reg <= cmd_loc_bank;
+      loc_index_reg <= cmd_loc_index;
+      loc_way_reg <= cmd_loc_way;
+      wdata_reg <= cmd_wdata;
+      if (cmd_op == OP_WRITE_SLOT) begin
+        addr_reg <= cmd_addr;
+      end else begin
+        addr_reg <= cmd_addr & ~({ADDR_BITS{1'b1}} >> cmd_len);
+      end
+      copy_reg <= {COPY_BITS{1'b0}};
+      sweep_set_reg <= {SET_BITS{1'b0}};
+      skip_reg <= {NUM_BANKS{1'b0}};
+      found_reg <= 1'b0;
+      ovf_done_reg <= 1'b0;
+      status_reg <= ST_OK;
+    end
+
+    if (state_reg == ST_DECODE) begin
+      kind_reg <= class_kind;
+      index_end_reg <= class_index_end;
+      class_banks_reg <= class_spill ? {NUM_BANKS{1'b0}} : class_banks;
+      copy_bits_reg <= class_copy_bits;
+      owned_reg <= owned;
+      bank_kinds_reg <= bank_kinds;
+      pick_scope_reg <= class_spill ? {NUM_BANKS{1'b0}} : class_banks;
+    end
+
+    if (state_reg == ST_STEP) begin
+      copy_reg <= plan_copy;
+      sweep_set_reg <= plan_sweep_set;
+      skip_reg <= plan_skip;
+      found_reg <= plan_found;
+      ovf_done_reg <= plan_ovf_done;
+      status_reg <= plan_status;
+      pick_mode_reg <= plan_mode;
+      pick_scope_reg <= plan_scope;
+      mq_op_reg <= plan_op;
+      mq_last_reg <= plan_last;
+      mq_family_reg <= plan_family;
+      mq_vrf_reg <= plan_vrf;
+      mq_len_reg <= plan_len;
+      mq_addr_reg <= plan_addr;
+      mq_mask_reg <= plan_mask;
+      mq_set_reg <= plan_set;
+      mq_row_reg <= write_row;
+      mq_raw_reg <= write_raw;
+      mq_old_valid_reg <= old_valid;
+      mq_nh_reg <= plan_nh;
+      mq_evalid_reg <= plan_evalid;
+      mq_idx_reg <= plan_idx;
+      if (step_reg == STEP_READ_SLOT) begin
+        if (space_reg == SPACE_OVF) begin
+          del_rd_data <= {SLOT_DATA_BITS{1'b0}};
+          del_rd_data[OVE_VALID_BIT] <= ove_valid_reg;
+          del_rd_data[OVE_FAMILY_BIT] <= ove_family_reg;
+          del_rd_data[OVE_LEN_LSB+:LEN_BITS] <= ove_len_reg;
+          del_rd_data[OVE_VRF_LSB+:VRF_BITS] <= ove_vrf_reg;
+          del_rd_data[OVE_NH_LSB+:NH_BITS] <= ove_nh_reg;
+          del_rd_check <= {SLOT_CHECK_BITS{1'b0}};
+          del_rd_err <= ERR_NONE;
+          del_rd_prefix <= ove_addr_reg;
+        end else begin
+          del_rd_data <= row_data_reg[loc_way_reg*SLOT_DATA_BITS+:SLOT_DATA_BITS];
+          del_rd_check <= row_check_reg[loc_way_reg*SLOT_CHECK_BITS+:SLOT_CHECK_BITS];
+          del_rd_err <= row_err_reg[loc_way_reg*2+:2];
+          del_rd_prefix <= {ADDR_BITS{1'b0}};
+        end
+      end
+    end
+
+    if (response) begin
+      ovf_exact_reg <= mrsp_data[MR_OVF_HIT_LSB];
+      ovf_exact_idx_reg <= mrsp_data[MR_OVF_HIDX_LSB+:OVF_IDX_BITS];
+      def_valid_reg <= mrsp_data[MR_DEF_VALID];
+      def_err_reg <= mrsp_data[MR_DEF_ERR_LSB+:2];
+      pick_valid_reg <= pick_valid;
+      more_reg <= pick_more;
+      pick_bank_reg <= pick_bank;
+      pick_way_reg <= pick_way;
+      pick_clear_reg <= pick_clear;
+      pick_set_reg <= pick_set;
+      row_data_reg <= pick_row_data;
+      row_check_reg <= pick_row_check;
+      row_err_reg <= pick_row_err;
+      ove_valid_reg <= mrsp_data[MR_OVE_VALID];
+      ove_family_reg <= mrsp_data[MR_OVE_FAMILY];
+      ove_vrf_reg <= mrsp_data[MR_OVE_VRF_LSB+:VRF_BITS];
+      ove_len_reg <= mrsp_data[MR_OVE_LEN_LSB+:LEN_BITS];
+      ove_addr_reg <= mrsp_data[MR_OVE_ADDR_LSB+:ADDR_BITS];
+      ove_nh_reg <= mrsp_data[MR_OVE_NH_LSB+:NH_BITS];
+    end
+  end
+
+endmodule
