@@ -1,0 +1,181 @@
+// Command unit checker: stream rules, engine handshakes, completion order
+module wtn_cmd_chk #(
+    parameter NUM_BANKS    = 16,
+    parameter SET_BITS     = 12,
+    parameter WAYS         = 4,
+    parameter V4_BITS      = 32,
+    parameter V6_BITS      = 128,
+    parameter VRF_BITS     = 10,
+    parameter NH_BITS      = 20,
+    parameter OVF_DEPTH    = 128,
+    parameter REPAIR_DEPTH = 4
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                init_done,
+    input logic                sweeping,
+    input logic                s_cmd_tvalid,
+    input logic                s_cmd_tready,
+    input logic [        63:0] s_cmd_tdata,
+    input logic                s_cmd_tlast,
+    input logic                m_cpl_tvalid,
+    input logic                m_cpl_tready,
+    input logic [        63:0] m_cpl_tdata,
+    input logic                m_cpl_tlast,
+    input logic                ins_start_valid,
+    input logic                ins_start_ready,
+    input logic                del_start_valid,
+    input logic                del_start_ready,
+    input logic [         3:0] cmd_op,
+    input logic [VRF_BITS-1:0] cmd_vrf,
+    input logic [         7:0] cmd_len,
+    input logic [ V6_BITS-1:0] cmd_addr,
+    input logic [        63:0] cmd_wdata,
+    input logic                ins_done_valid,
+    input logic                del_done_valid,
+    input logic                cmd_busy,
+    input logic                cpl_count_valid
+);
+
+  `include "wtn_defs.vh"
+
+  // Completion FIFO plus the one completion being built
+  localparam MAX_QUEUED = 5;
+
+  wire cmd_beat = s_cmd_tvalid && s_cmd_tready;
+  wire cpl_beat = m_cpl_tvalid && m_cpl_tready;
+  wire started = (ins_start_valid && ins_start_ready) || (del_start_valid && del_start_ready);
+  wire done = ins_done_valid || del_done_valid;
+
+  // Reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !s_cmd_tready && !m_cpl_tvalid);
+
+  // Stream stability
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_cmd_tvalid && !s_cmd_tready |=> s_cmd_tvalid && $stable(
+      s_cmd_tdata
+  ) && $stable(
+      s_cmd_tlast
+  ));
+
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_cpl_tvalid && !m_cpl_tready |=> m_cpl_tvalid && $stable(
+      m_cpl_tdata
+  ) && $stable(
+      m_cpl_tlast
+  ));
+
+  // Engine start handshakes
+  a_one_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ins_start_valid && del_start_valid));
+
+  a_ins_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ins_start_valid && !ins_start_ready |=> ins_start_valid && $stable(
+      cmd_op
+  ) && $stable(
+      cmd_addr
+  ) && $stable(
+      cmd_len
+  ) && $stable(
+      cmd_vrf
+  ) && $stable(
+      cmd_wdata
+  ));
+
+  a_del_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      del_start_valid && !del_start_ready |=> del_start_valid && $stable(
+      cmd_op
+  ) && $stable(
+      cmd_addr
+  ) && $stable(
+      cmd_len
+  ) && $stable(
+      cmd_vrf
+  ) && $stable(
+      cmd_wdata
+  ));
+
+  // Packet and completion bookkeeping
+  logic in_packet;
+  logic cpl_first;
+  logic engine_busy;
+  int unsigned packets_in;
+  int unsigned counted;
+  int unsigned cpl_out;
+  logic [19:0] pending[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_packet   <= 1'b0;
+      cpl_first   <= 1'b1;
+      engine_busy <= 1'b0;
+      packets_in  <= 0;
+      counted     <= 0;
+      cpl_out     <= 0;
+      pending.delete();
+    end else begin
+      if (cmd_beat) begin
+        in_packet <= !s_cmd_tlast;
+        if (!in_packet) pending.push_back({s_cmd_tdata[63:60], s_cmd_tdata[15:0]});
+        if (s_cmd_tlast) packets_in <= packets_in + 1;
+      end
+
+      if (cpl_count_valid) counted <= counted + 1;
+
+      if (cpl_beat) begin
+        cpl_first <= m_cpl_tlast;
+        if (m_cpl_tlast) cpl_out <= cpl_out + 1;
+        if (cpl_first) begin
+          if (pending.size() == 0) begin
+            $error("wtn_cmd_chk: completion with no command outstanding");
+          end else begin
+            if (pending[0] != {m_cpl_tdata[63:60], m_cpl_tdata[15:0]})
+              $error(
+                  "wtn_cmd_chk: completion out of order, tag %h expected %h",
+                  m_cpl_tdata[15:0],
+                  pending[0][15:0]
+              );
+            void'(pending.pop_front());
+          end
+          if (m_cpl_tlast != !(m_cpl_tdata[63:60] == OP_READ_SLOT && m_cpl_tdata[59:56] == ST_OK))
+            $error("wtn_cmd_chk: completion length does not suit its header");
+        end
+      end
+
+      if (started) engine_busy <= 1'b1;
+      if (done) begin
+        engine_busy <= 1'b0;
+        if (!engine_busy) $error("wtn_cmd_chk: engine done with no command started");
+      end
+      if (started && engine_busy) $error("wtn_cmd_chk: second engine start while one runs");
+    end
+  end
+
+  // Header beats wait for the init and clearing sweeps
+  a_header_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !in_packet && (!init_done || sweeping) |-> !s_cmd_tready);
+
+  // Completion counts
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) counted <= packets_in && cpl_out <= counted);
+
+  a_one_behind :
+  assert property (@(posedge clk) disable iff (!rst_n) packets_in - counted <= 1);
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) counted - cpl_out <= MAX_QUEUED);
+
+  a_idle_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cmd_busy |-> !in_packet && !engine_busy && packets_in == cpl_out);
+
+  a_busy_running :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_busy |-> cmd_busy);
+
+endmodule

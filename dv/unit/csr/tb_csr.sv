@@ -1,0 +1,1212 @@
+// Unit testbench for wtn_csr with models of the sweep and the maintenance port
+module tb_csr;
+
+`ifdef WTN_REDUCED
+  localparam NUM_BANKS = 2;
+  localparam SET_BITS = 3;
+  localparam WAYS = 2;
+  localparam V4_BITS = 8;
+  localparam V6_BITS = 8;
+  localparam VRF_BITS = 2;
+  localparam NH_BITS = 4;
+  localparam OVF_DEPTH = 4;
+  localparam REPAIR_DEPTH = 2;
+`else
+  localparam NUM_BANKS = 16;
+  localparam SET_BITS = 12;
+  localparam WAYS = 4;
+  localparam V4_BITS = 32;
+  localparam V6_BITS = 128;
+  localparam VRF_BITS = 10;
+  localparam NH_BITS = 20;
+  localparam OVF_DEPTH = 128;
+  localparam REPAIR_DEPTH = 4;
+`endif
+
+  `include "wtn_defs.vh"
+
+  localparam WATCHDOG_CYCLES = 2_000_000;
+  localparam SWEEP_CYCLES = 64;
+  localparam RESPONSE_DELAY = 7;
+  localparam [1:0] OKAY = 2'b00;
+  localparam [1:0] SLVERR = 2'b10;
+  localparam [1:0] DECERR = 2'b11;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic s_axil_awvalid = 1'b0;
+  logic s_axil_awready;
+  logic [11:0] s_axil_awaddr = '0;
+  logic [2:0] s_axil_awprot = '0;
+  logic s_axil_wvalid = 1'b0;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata = '0;
+  logic [3:0] s_axil_wstrb = '0;
+  logic s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid = 1'b0;
+  logic s_axil_arready;
+  logic [11:0] s_axil_araddr = '0;
+  logic [2:0] s_axil_arprot = '0;
+  logic s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq;
+
+  logic [NUM_CLASSES*CC_BITS-1:0] class_cfg;
+  logic [NUM_BANKS*BO_BITS-1:0] bank_owner;
+  logic enabled;
+  logic clear_req;
+  logic [31:0] scrub_rate;
+  logic fault_pop;
+
+  logic init_done = 1'b0;
+  logic sweeping = 1'b0;
+  logic cmd_busy = 1'b0;
+  logic pipe_empty = 1'b1;
+  logic [NUM_CLASSES*OCC_BITS-1:0] class_occ = '0;
+  logic [OVF_CNT_BITS-1:0] ovf_count = '0;
+  logic fault_valid = 1'b0;
+  logic [4:0] fault_bank = '0;
+  logic [7:0] fault_way = '0;
+  logic [15:0] fault_set = '0;
+  logic [4:0] fault_count = '0;
+  logic [15:0] fault_lost = '0;
+  logic fault_overflow = 1'b0;
+  logic report_dropped = 1'b0;
+
+  logic cnt_search = 1'b0;
+  logic cnt_res_push = 1'b0;
+  logic cnt_res_hit = 1'b0;
+  logic cnt_res_err = 1'b0;
+  logic cpl_count_valid = 1'b0;
+  logic [3:0] cpl_count_status = '0;
+  logic cnt_maint_cmd = 1'b0;
+  logic [7:0] cnt_corr = '0;
+  logic [7:0] cnt_unc = '0;
+  logic cnt_dropped = 1'b0;
+  logic cnt_scrub_pass = 1'b0;
+  logic cnt_repair = 1'b0;
+
+  logic csr_mq_valid;
+  logic csr_mq_ready = 1'b0;
+  logic csr_mq_last;
+  logic [MQ_BITS-1:0] csr_mq_data;
+  logic mrsp_valid = 1'b0;
+  logic [AGENT_BITS-1:0] mrsp_agent = '0;
+  logic [MOP_BITS-1:0] mrsp_op = '0;
+  logic [MR_BITS-1:0] mrsp_data = '0;
+
+  always #5 clk = !clk;
+
+  wtn_csr #(
+      .NUM_BANKS(NUM_BANKS),
+      .SET_BITS(SET_BITS),
+      .WAYS(WAYS),
+      .V4_BITS(V4_BITS),
+      .V6_BITS(V6_BITS),
+      .VRF_BITS(VRF_BITS),
+      .NH_BITS(NH_BITS),
+      .OVF_DEPTH(OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .irq(irq),
+      .class_cfg(class_cfg),
+      .bank_owner(bank_owner),
+      .enabled(enabled),
+      .clear_req(clear_req),
+      .scrub_rate(scrub_rate),
+      .fault_pop(fault_pop),
+      .init_done(init_done),
+      .sweeping(sweeping),
+      .cmd_busy(cmd_busy),
+      .pipe_empty(pipe_empty),
+      .class_occ(class_occ),
+      .ovf_count(ovf_count),
+      .fault_valid(fault_valid),
+      .fault_bank(fault_bank),
+      .fault_way(fault_way),
+      .fault_set(fault_set),
+      .fault_count(fault_count),
+      .fault_lost(fault_lost),
+      .fault_overflow(fault_overflow),
+      .report_dropped(report_dropped),
+      .cnt_search(cnt_search),
+      .cnt_res_push(cnt_res_push),
+      .cnt_res_hit(cnt_res_hit),
+      .cnt_res_err(cnt_res_err),
+      .cpl_count_valid(cpl_count_valid),
+      .cpl_count_status(cpl_count_status),
+      .cnt_maint_cmd(cnt_maint_cmd),
+      .cnt_corr(cnt_corr),
+      .cnt_unc(cnt_unc),
+      .cnt_dropped(cnt_dropped),
+      .cnt_scrub_pass(cnt_scrub_pass),
+      .cnt_repair(cnt_repair),
+      .csr_mq_valid(csr_mq_valid),
+      .csr_mq_ready(csr_mq_ready),
+      .csr_mq_last(csr_mq_last),
+      .csr_mq_data(csr_mq_data),
+      .mrsp_valid(mrsp_valid),
+      .mrsp_agent(mrsp_agent),
+      .mrsp_op(mrsp_op),
+      .mrsp_data(mrsp_data)
+  );
+
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%0t: %s", $time, message);
+  endtask
+
+  task automatic expect_equal(input string what, input logic [31:0] got, input logic [31:0] want);
+    if (got !== want) fail($sformatf("%s is %h, expected %h", what, got, want));
+  endtask
+
+  // AXI4-Lite master
+  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
+                            input logic [3:0] strb, output logic [1:0] resp);
+    int unsigned aw_delay;
+    int unsigned w_delay;
+    int unsigned waited;
+    bit aw_done;
+    bit w_done;
+    aw_delay = ($urandom_range(3) == 0) ? $urandom_range(1, 6) : 0;
+    w_delay  = ($urandom_range(3) == 0) ? $urandom_range(1, 6) : 0;
+    aw_done  = 1'b0;
+    w_done   = 1'b0;
+    waited   = 0;
+    @(negedge clk);
+    while (!(aw_done && w_done)) begin
+      s_axil_awvalid = !aw_done && waited >= aw_delay;
+      s_axil_awaddr  = addr;
+      s_axil_wvalid  = !w_done && waited >= w_delay;
+      s_axil_wdata   = data;
+      s_axil_wstrb   = strb;
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+      @(negedge clk);
+      waited++;
+      if (waited > 1000) begin
+        fail("write address or data never taken");
+        break;
+      end
+    end
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    waited = 0;
+    forever begin
+      s_axil_bready = $urandom_range(2) != 0;
+      @(posedge clk);
+      if (s_axil_bvalid && s_axil_bready) begin
+        resp = s_axil_bresp;
+        break;
+      end
+      @(negedge clk);
+      if (++waited > 1000) begin
+        fail("write response never came");
+        resp = 2'bxx;
+        break;
+      end
+    end
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp);
+    int unsigned waited;
+    waited = 0;
+    @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    forever begin
+      @(posedge clk);
+      if (s_axil_arready) break;
+      @(negedge clk);
+      if (++waited > 1000) begin
+        fail("read address never taken");
+        break;
+      end
+    end
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    waited = 0;
+    forever begin
+      s_axil_rready = $urandom_range(2) != 0;
+      @(posedge clk);
+      if (s_axil_rvalid && s_axil_rready) begin
+        data = s_axil_rdata;
+        resp = s_axil_rresp;
+        break;
+      end
+      @(negedge clk);
+      if (++waited > 1000) begin
+        fail("read data never came");
+        break;
+      end
+    end
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic write_expect(input logic [11:0] addr, input logic [31:0] data,
+                              input logic [1:0] want);
+    logic [1:0] resp;
+    axil_write(addr, data, 4'hf, resp);
+    if (resp !== want)
+      fail($sformatf("write %h to %h answered %0d, expected %0d", data, addr, resp, want));
+  endtask
+
+  task automatic read_expect(input logic [11:0] addr, input logic [31:0] want);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read(addr, data, resp);
+    if (resp !== OKAY) fail($sformatf("read of %h answered %0d", addr, resp));
+    expect_equal($sformatf("register %h", addr), data, want);
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axil_read(addr, data, resp);
+    if (resp !== OKAY) fail($sformatf("read of %h answered %0d", addr, resp));
+  endtask
+
+  // Clearing sweep model
+  int unsigned clear_requests = 0;
+  int unsigned sweep_delay = 4;
+  always @(posedge clk) begin
+    if (clear_req) clear_requests++;
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk iff clear_req);
+      repeat ($urandom_range(1, sweep_delay)) @(posedge clk);
+      @(negedge clk);
+      sweeping = 1'b1;
+      repeat (SWEEP_CYCLES) begin
+        @(posedge clk);
+        if (enabled) fail("enabled while the clearing sweep runs");
+      end
+      @(negedge clk);
+      sweeping = 1'b0;
+    end
+  end
+
+  // Maintenance port and default table model
+  logic [NH_BITS-1:0] def_nh[2][VRFS];
+  logic def_valid[2][VRFS];
+  logic [1:0] def_err[2][VRFS];
+  logic [MQ_BITS-1:0] issued[$];
+  int unsigned issue_time[$];
+  int unsigned ready_percent = 60;
+  int unsigned noise_percent = 10;
+  int unsigned def_reads = 0;
+  int unsigned def_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && csr_mq_valid && csr_mq_ready) begin
+      logic [MQ_BITS-1:0] request;
+      logic family;
+      logic [VRF_BITS-1:0] vrf;
+      request = csr_mq_data;
+      family = request[MQ_FAMILY_LSB];
+      vrf = request[MQ_VRF_LSB+:VRF_BITS];
+      if (!csr_mq_last) fail("default access not marked last");
+      if (request[MQ_OP_LSB+:MOP_BITS] == MOP_DEF_WRITE) begin
+        def_nh[family][vrf] = request[MQ_NH_LSB+:NH_BITS];
+        def_valid[family][vrf] = request[MQ_EVALID_LSB];
+        def_err[family][vrf] = ERR_NONE;
+        def_writes++;
+      end else begin
+        def_reads++;
+      end
+      issued.push_back(request);
+      issue_time.push_back(cycle);
+    end
+  end
+
+  always @(posedge clk) begin
+    csr_mq_ready <= $urandom_range(99) < ready_percent;
+    mrsp_valid   <= 1'b0;
+    if (issue_time.size() != 0 && cycle - issue_time[0] == RESPONSE_DELAY - 1) begin
+      logic [MQ_BITS-1:0] request;
+      logic [MR_BITS-1:0] response;
+      logic family;
+      logic [VRF_BITS-1:0] vrf;
+      request = issued.pop_front();
+      void'(issue_time.pop_front());
+      family = request[MQ_FAMILY_LSB];
+      vrf = request[MQ_VRF_LSB+:VRF_BITS];
+      for (int part = 0; part < MR_BITS; part += 32) response[part+:32] = $urandom();
+      response[MR_DEF_VALID] = def_valid[family][vrf];
+      response[MR_DEF_NH_LSB+:NH_BITS] = def_nh[family][vrf];
+      response[MR_DEF_ERR_LSB+:2] = def_err[family][vrf];
+      mrsp_valid <= 1'b1;
+      mrsp_agent <= AGENT_CSR;
+      mrsp_op <= request[MQ_OP_LSB+:MOP_BITS];
+      mrsp_data <= response;
+    end else if ($urandom_range(99) < noise_percent) begin
+      // Responses meant for other agents or for a write
+      logic [MR_BITS-1:0] response;
+      for (int part = 0; part < MR_BITS; part += 32) response[part+:32] = $urandom();
+      mrsp_valid <= 1'b1;
+      mrsp_agent <= ($urandom_range(1) == 0) ? AGENT_INS : AGENT_ECC;
+      mrsp_op <= ($urandom_range(1) == 0) ? MOP_DEF_READ : MOP_DEF_WRITE;
+      if ($urandom_range(3) == 0) begin
+        mrsp_agent <= AGENT_CSR;
+        mrsp_op <= MOP_DEF_WRITE;
+      end
+      mrsp_data <= response;
+    end
+  end
+
+  // Counter events and their model
+  bit events_on = 1'b0;
+  longint unsigned counter_model[NUM_COUNTERS];
+
+  task automatic model_clear();
+    for (int counter = 0; counter < NUM_COUNTERS; counter++) counter_model[counter] = 0;
+  endtask
+
+  function automatic void model_add(input int counter, input int unsigned amount);
+    counter_model[counter] += amount;
+    if (counter_model[counter] > 32'hffff_ffff) counter_model[counter] = 32'hffff_ffff;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      model_add(CNT_SEARCHES, cnt_search);
+      model_add(CNT_HITS, cnt_res_push && cnt_res_hit);
+      model_add(CNT_ERR_RESULTS, cnt_res_push && cnt_res_err);
+      if (cpl_count_valid && cpl_count_status < NUM_STATUS)
+        model_add(CNT_CMD_STATUS + cpl_count_status, 1);
+      model_add(CNT_MAINT_CMD, cnt_maint_cmd);
+      model_add(CNT_CORRECTED, cnt_corr);
+      model_add(CNT_UNCORR, cnt_unc);
+      model_add(CNT_DROPPED, cnt_dropped);
+      model_add(CNT_SCRUB_PASS, cnt_scrub_pass);
+      model_add(CNT_REPAIRS, cnt_repair);
+    end
+    if (events_on) begin
+      cnt_search <= $urandom_range(1);
+      cnt_res_push <= $urandom_range(1);
+      cnt_res_hit <= $urandom_range(1);
+      cnt_res_err <= $urandom_range(1);
+      cpl_count_valid <= $urandom_range(1);
+      cpl_count_status <= 4'($urandom_range(NUM_STATUS - 1));
+      cnt_maint_cmd <= $urandom_range(1);
+      cnt_corr <= ($urandom_range(3) == 0) ? 8'($urandom()) : 8'd0;
+      cnt_unc <= ($urandom_range(3) == 0) ? 8'($urandom()) : 8'd0;
+      cnt_dropped <= $urandom_range(1);
+      cnt_scrub_pass <= $urandom_range(1);
+      cnt_repair <= $urandom_range(1);
+    end else begin
+      cnt_search <= 1'b0;
+      cnt_res_push <= 1'b0;
+      cnt_res_hit <= 1'b0;
+      cnt_res_err <= 1'b0;
+      cpl_count_valid <= 1'b0;
+      cnt_maint_cmd <= 1'b0;
+      cnt_corr <= 8'd0;
+      cnt_unc <= 8'd0;
+      cnt_dropped <= 1'b0;
+      cnt_scrub_pass <= 1'b0;
+      cnt_repair <= 1'b0;
+    end
+  end
+
+  int unsigned pops = 0;
+  always @(posedge clk) if (fault_pop) pops++;
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // Class layouts and the reference enable check
+  typedef struct {
+    int unsigned min_len[NUM_CLASSES];
+    int unsigned max_len[NUM_CLASSES];
+    int unsigned index_end[NUM_CLASSES];
+    bit on[NUM_CLASSES];
+    bit owned[NUM_BANKS];
+    int unsigned owner[NUM_BANKS];
+  } layout_t;
+
+  function automatic int unsigned banks_of(input layout_t layout, input int unsigned class_id);
+    int unsigned count = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++)
+    if (layout.owned[bank] && layout.owner[bank] == class_id) count++;
+    return count;
+  endfunction
+
+  function automatic bit reference_pass(input layout_t layout);
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      bit v6;
+      int unsigned width;
+      int unsigned entry;
+      int unsigned lo;
+      int unsigned hi;
+      bit shortest;
+      if (!layout.on[class_id]) continue;
+      v6 = class_id >= 4;
+      lo = layout.min_len[class_id];
+      hi = layout.max_len[class_id];
+      width = v6 ? V6_BITS : V4_BITS;
+      entry = !v6 ? V4_BITS : (hi <= V6_BITS / 2 ? V6_BITS / 2 : V6_BITS);
+      if (lo == 0 || lo > hi || hi > width) return 1'b0;
+      if (layout.index_end[class_id] < SET_BITS || layout.index_end[class_id] > entry) return 1'b0;
+      shortest = 1'b1;
+      for (int other = 0; other < NUM_CLASSES; other++) begin
+        if (other == class_id || !layout.on[other] || (other >= 4) != v6) continue;
+        if (layout.min_len[other] < lo) shortest = 1'b0;
+        if (layout.min_len[other] <= hi && lo <= layout.max_len[other]) return 1'b0;
+      end
+      if (!shortest && layout.index_end[class_id] > lo) return 1'b0;
+      if (v6 && lo <= V6_BITS / 2 && hi > V6_BITS / 2) return 1'b0;
+      if (v6 && hi > V6_BITS / 2 && WAYS < 4) return 1'b0;
+      if (banks_of(layout, class_id) == 0) return 1'b0;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++)
+    if (layout.owned[bank] && !layout.on[layout.owner[bank]]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic logic [7:0] reference_density(input layout_t layout);
+    logic [7:0] warn = 8'd0;
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      int unsigned banks;
+      int unsigned need;
+      int unsigned base;
+      int unsigned fixed_bits;
+      bit v6;
+      if (!layout.on[class_id]) continue;
+      v6 = class_id >= 4;
+      banks = banks_of(layout, class_id);
+      need = !v6 ? 2 : (layout.max_len[class_id] <= V6_BITS / 2 ? 3 : 4);
+      base = layout.min_len[class_id] > layout.index_end[class_id] ?
+          layout.min_len[class_id] : layout.index_end[class_id];
+      fixed_bits = base >= SET_BITS ? base - SET_BITS : 0;
+      if (banks < need) warn[class_id] = 1'b1;
+      if (!((banks >= 3 && fixed_bits >= 3) || (banks == 2 && fixed_bits >= 7)))
+        warn[class_id] = 1'b1;
+    end
+    return warn;
+  endfunction
+
+  function automatic layout_t empty_layout();
+    layout_t layout;
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      layout.min_len[class_id] = 0;
+      layout.max_len[class_id] = 0;
+      layout.index_end[class_id] = 0;
+      layout.on[class_id] = 1'b0;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      layout.owned[bank] = 1'b0;
+      layout.owner[bank] = 0;
+    end
+    return layout;
+  endfunction
+
+  function automatic void set_class(inout layout_t layout, input int unsigned class_id,
+                                    input int unsigned lo, input int unsigned hi,
+                                    input int unsigned index_end);
+    layout.on[class_id] = 1'b1;
+    layout.min_len[class_id] = lo;
+    layout.max_len[class_id] = hi;
+    layout.index_end[class_id] = index_end;
+  endfunction
+
+  function automatic void own(inout layout_t layout, input int unsigned bank,
+                              input int unsigned class_id);
+    layout.owned[bank] = 1'b1;
+    layout.owner[bank] = class_id;
+  endfunction
+
+  // A layout that passes: two IPv4 classes, and two IPv6 classes where banks allow
+  function automatic layout_t good_layout();
+    layout_t layout = empty_layout();
+`ifdef WTN_REDUCED
+    set_class(layout, 0, 1, 5, 4);
+    set_class(layout, 1, 6, 8, 6);
+    set_class(layout, 4, 1, 4, 4);
+    own(layout, 0, 0);
+    own(layout, 1, 4);
+    // Class 1 borrows nothing, so it needs a bank of its own
+    layout.on[1] = 1'b0;
+`else
+    set_class(layout, 0, 1, 24, 24);
+    set_class(layout, 1, 25, 32, 25);
+    set_class(layout, 4, 1, 64, 48);
+    set_class(layout, 5, 65, 128, 65);
+    for (int bank = 0; bank < 3; bank++) own(layout, bank, 0);
+    for (int bank = 3; bank < 5; bank++) own(layout, bank, 1);
+    for (int bank = 5; bank < 8; bank++) own(layout, bank, 4);
+    for (int bank = 8; bank < 12; bank++) own(layout, bank, 5);
+`endif
+    return layout;
+  endfunction
+
+  // Split [first, last] into parts ranges and place them in the given classes
+  function automatic void split_range(inout layout_t layout, input int unsigned first,
+                                      input int unsigned last, input int unsigned parts,
+                                      input int unsigned class_ids[$], input int unsigned entry,
+                                      input bit family_shortest);
+    int unsigned cuts[$];
+    int unsigned lo;
+    int unsigned hi;
+    while (cuts.size() < parts - 1) begin
+      int unsigned cut;
+      cut = $urandom_range(first, last - 1);
+      if (!(cut inside {cuts})) cuts.push_back(cut);
+    end
+    cuts.sort();
+    lo = first;
+    for (int part = 0; part < parts; part++) begin
+      int unsigned index_end;
+      hi = (part == parts - 1) ? last : cuts[part];
+      if (part == 0 && family_shortest) index_end = $urandom_range(SET_BITS, entry);
+      else if (lo >= SET_BITS) index_end = $urandom_range(SET_BITS, lo);
+      else index_end = SET_BITS;
+      set_class(layout, class_ids[part], lo, hi, index_end);
+      lo = hi + 1;
+    end
+  endfunction
+
+  // Mostly well-formed layout, sometimes with one field disturbed
+  function automatic layout_t random_layout();
+    layout_t layout = empty_layout();
+    int unsigned budget;
+    int unsigned v4_classes;
+    int unsigned v6_low;
+    int unsigned v6_high;
+    int unsigned ids[$];
+    int unsigned enabled_ids[$];
+    int unsigned free_banks[$];
+    budget = NUM_BANKS < 6 ? NUM_BANKS : 6;
+    v4_classes = $urandom_range(budget < 3 ? budget : 3);
+    budget -= v4_classes;
+    v6_low = $urandom_range(budget < 2 ? budget : 2);
+    budget -= v6_low;
+    v6_high = (WAYS < 4) ? 0 : $urandom_range(budget < 2 ? budget : 2);
+    if (v4_classes != 0) begin
+      ids = {0, 1, 2, 3};
+      ids.shuffle();
+      split_range(layout, 1, V4_BITS, v4_classes, ids, V4_BITS, 1'b1);
+    end
+    ids = {4, 5, 6, 7};
+    ids.shuffle();
+    if (v6_low != 0) split_range(layout, 1, V6_BITS / 2, v6_low, ids, V6_BITS / 2, 1'b1);
+    if (v6_high != 0) begin
+      int unsigned high_ids[$];
+      for (int index = v6_low; index < 4; index++) high_ids.push_back(ids[index]);
+      split_range(layout, V6_BITS / 2 + 1, V6_BITS, v6_high, high_ids, V6_BITS, v6_low == 0);
+    end
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++)
+    if (layout.on[class_id]) enabled_ids.push_back(class_id);
+    for (int bank = 0; bank < NUM_BANKS; bank++) free_banks.push_back(bank);
+    free_banks.shuffle();
+    foreach (enabled_ids[index]) own(layout, free_banks.pop_front(), enabled_ids[index]);
+    while (free_banks.size() != 0) begin
+      int unsigned bank;
+      bank = free_banks.pop_front();
+      if (enabled_ids.size() != 0 && $urandom_range(2) != 0)
+        own(layout, bank, enabled_ids[$urandom_range(enabled_ids.size()-1)]);
+    end
+    if ($urandom_range(2) == 0) begin
+      int unsigned class_id;
+      class_id = $urandom_range(NUM_CLASSES - 1);
+      case ($urandom_range(
+          4
+      ))
+        0: layout.min_len[class_id] = $urandom_range(V6_BITS);
+        1: layout.max_len[class_id] = $urandom_range(V6_BITS + 1);
+        2: layout.index_end[class_id] = $urandom_range(V6_BITS + 1);
+        3: layout.on[class_id] = !layout.on[class_id];
+        default: own(layout, $urandom_range(NUM_BANKS - 1), class_id);
+      endcase
+    end
+    return layout;
+  endfunction
+
+  task automatic write_layout(input layout_t layout);
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++)
+      write_expect(REG_CLASS_BASE + 12'(class_id * REG_CLASS_STRIDE), {
+                   layout.on[class_id],
+                   7'd0,
+                   8'(layout.index_end[class_id]),
+                   8'(layout.max_len[class_id]),
+                   8'(layout.min_len[class_id])
+                   }, OKAY);
+    for (int bank = 0; bank < NUM_BANKS; bank++)
+      write_expect(REG_OWNER_BASE + 12'(bank * 4), {
+                   layout.owned[bank], 28'd0, 3'(layout.owner[bank])}, OKAY);
+  endtask
+
+  int unsigned layouts_passed = 0;
+  int unsigned layouts_failed = 0;
+  int unsigned layouts_warned = 0;
+
+  // Write a layout, enable, and compare with the reference
+  task automatic try_layout(input layout_t layout, input string label);
+    logic [31:0] value;
+    bit pass;
+    logic [7:0] density;
+    int unsigned clears_before;
+    pass = reference_pass(layout);
+    density = reference_density(layout);
+    if (pass) layouts_passed++;
+    else layouts_failed++;
+    if (density != 0) layouts_warned++;
+    write_expect(REG_CTRL, 32'd0, OKAY);
+    write_layout(layout);
+    clears_before = clear_requests;
+    write_expect(REG_CTRL, 32'd1, OKAY);
+    read_reg(REG_CTRL, value);
+    if (value[0] != pass)
+      fail($sformatf(
+           "%s: CTRL.enable %0d after enable, check should give %0d", label, value[0], pass));
+    read_reg(REG_STATUS, value);
+    if (value[2] != !pass) fail($sformatf("%s: config_error %0d", label, value[2]));
+    if (value[15:8] != density)
+      fail($sformatf("%s: density_warn %h, expected %h", label, value[15:8], density));
+    if (pass) begin
+      wait_enabled();
+      if (clear_requests != clears_before + 1)
+        fail($sformatf("%s: %0d clear requests", label, clear_requests - clears_before));
+      if (class_cfg[0*CC_BITS+:CC_BITS] !== {layout.on[0], 8'(layout.index_end[0]), 8'(layout.max_len[0]), 8'(layout.min_len[0])})
+        fail("class_cfg bus differs from the register");
+    end else begin
+      repeat (10) @(posedge clk);
+      if (enabled) fail($sformatf("%s: enabled after a failed check", label));
+      if (clear_requests != clears_before)
+        fail($sformatf("%s: clear request after a failed check", label));
+    end
+  endtask
+
+  task automatic wait_enabled();
+    int unsigned waited = 0;
+    while (!enabled) begin
+      @(posedge clk);
+      if (++waited > 10 * SWEEP_CYCLES + 100) begin
+        fail("enabled never rose");
+        return;
+      end
+    end
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(posedge clk);
+      if (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid)
+        fail("ready or valid during reset");
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+    model_clear();
+  endtask
+
+  // Register table for the generic checks
+  typedef enum {
+    ACC_RO,
+    ACC_RW,
+    ACC_WO,
+    ACC_MIXED
+  } access_t;
+  typedef struct {
+    logic [11:0] addr;
+    access_t access;
+    logic [31:0] reset_value;
+    logic [31:0] mask;
+  } reg_t;
+  reg_t reg_table[$];
+
+  function automatic void add_reg(input logic [11:0] addr, input access_t access,
+                                  input logic [31:0] reset_value, input logic [31:0] mask);
+    reg_t entry;
+    entry.addr = addr;
+    entry.access = access;
+    entry.reset_value = reset_value;
+    entry.mask = mask;
+    reg_table.push_back(entry);
+  endfunction
+
+  function automatic void build_table();
+    logic [31:0] nh_mask;
+    nh_mask = (32'd1 << NH_BITS) - 1;
+    add_reg(REG_ID, ACC_RO, 32'h5754_4E01, 0);
+    add_reg(REG_CTRL, ACC_RW, 0, 0);
+    add_reg(REG_STATUS, ACC_RO, 32'h2, 0);
+    add_reg(REG_PARAM0, ACC_RO, {8'(VRF_BITS), 8'(WAYS), 8'(SET_BITS), 8'(NUM_BANKS)}, 0);
+    add_reg(REG_PARAM1, ACC_RO, {8'd12, 8'(NH_BITS), 16'(OVF_DEPTH)}, 0);
+    add_reg(REG_IRQ_STATUS, ACC_MIXED, 0, 0);
+    add_reg(REG_IRQ_ENABLE, ACC_RW, 0, 32'h7);
+    add_reg(REG_SCRUB_RATE, ACC_RW, 256, 32'hffff_ffff);
+    add_reg(REG_FAULT_STAT, ACC_RO, 0, 0);
+    add_reg(REG_FAULT_HEAD, ACC_RO, 0, 0);
+    add_reg(REG_FAULT_POP, ACC_WO, 0, 0);
+    add_reg(REG_DEF_ADDR, ACC_RW, 0, 32'h1_ffff);
+    add_reg(REG_DEF_DATA, ACC_RW, 0, 32'h8000_0000 | nh_mask);
+    add_reg(REG_DEF_CMD, ACC_WO, 0, 0);
+    add_reg(REG_DEF_STATUS, ACC_RO, 0, 0);
+    add_reg(REG_CNT_CLEAR, ACC_WO, 0, 0);
+    add_reg(REG_OVF_COUNT, ACC_RO, 0, 0);
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      add_reg(REG_CLASS_BASE + 12'(16 * class_id), ACC_RW, 0, 32'h80ff_ffff);
+      add_reg(REG_CLASS_BASE + 12'(16 * class_id + 4), ACC_RO, 0, 0);
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++)
+    add_reg(REG_OWNER_BASE + 12'(4 * bank), ACC_RW, 0, 32'h8000_0007);
+    for (int counter = 0; counter < NUM_COUNTERS; counter++)
+    add_reg(REG_CNT_BASE + 12'(4 * counter), ACC_RO, 0, 0);
+  endfunction
+
+  function automatic bit is_mapped(input logic [11:0] addr);
+    foreach (reg_table[index]) if (reg_table[index].addr == {addr[11:2], 2'b00}) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic wait_default_idle();
+    logic [31:0] value;
+    int unsigned waited = 0;
+    forever begin
+      read_reg(REG_DEF_STATUS, value);
+      if (!value[0]) break;
+      if (++waited > 200) begin
+        fail("default access stays busy");
+        break;
+      end
+    end
+  endtask
+
+  task automatic default_access(input bit write, input bit family, input int unsigned vrf,
+                                input logic [NH_BITS-1:0] nh, input bit valid);
+    write_expect(REG_DEF_ADDR, {15'd0, family, 16'(vrf)}, OKAY);
+    if (write) write_expect(REG_DEF_DATA, {valid, 31'(nh)}, OKAY);
+    write_expect(REG_DEF_CMD, write ? 32'd2 : 32'd1, OKAY);
+    wait_default_idle();
+  endtask
+
+  initial begin
+    logic [31:0] value;
+    logic [1:0] resp;
+    layout_t layout;
+    build_table();
+    for (int family = 0; family < 2; family++)
+    for (int vrf = 0; vrf < VRFS; vrf++) begin
+      def_nh[family][vrf] = '0;
+      def_valid[family][vrf] = 1'b0;
+      def_err[family][vrf] = ERR_NONE;
+    end
+
+    // Reset, then a read in the first cycle after it
+    do_reset();
+    axil_read(REG_ID, value, resp);
+    expect_equal("ID right after reset", value, ID_VALUE);
+
+    // Reset values and access types, with the init sweep still running
+    foreach (reg_table[index]) begin
+      axil_read(reg_table[index].addr, value, resp);
+      if (resp !== OKAY) fail($sformatf("read of %h answered %0d", reg_table[index].addr, resp));
+      expect_equal($sformatf("reset value of %h", reg_table[index].addr), value,
+                   reg_table[index].reset_value);
+    end
+    foreach (reg_table[index]) begin
+      logic [31:0] random_value;
+      logic [11:0] addr;
+      addr = reg_table[index].addr;
+      random_value = $urandom();
+      case (reg_table[index].access)
+        ACC_RO: begin
+          write_expect(addr, random_value, SLVERR);
+          if (addr != REG_STATUS) read_expect(addr, reg_table[index].reset_value);
+        end
+        ACC_RW: begin
+          if (addr == REG_CTRL) continue;
+          write_expect(addr, random_value, OKAY);
+          read_expect(addr, random_value & reg_table[index].mask);
+          write_expect(addr, ~random_value, OKAY);
+          read_expect(addr, ~random_value & reg_table[index].mask);
+          // A strobe low refuses the whole write
+          axil_write(addr, random_value, 4'($urandom_range(14)), resp);
+          if (resp !== SLVERR)
+            fail($sformatf("partial strobe write to %h answered %0d", addr, resp));
+          read_expect(addr, ~random_value & reg_table[index].mask);
+          write_expect(addr, reg_table[index].reset_value, OKAY);
+        end
+        ACC_WO: begin
+          if (addr == REG_DEF_CMD) continue;
+          write_expect(addr, 32'd0, OKAY);
+          read_expect(addr, 32'd0);
+        end
+        default: ;
+      endcase
+    end
+    if (scrub_rate != 32'd256) fail("scrub_rate output lost its reset value");
+
+    // Unmapped addresses
+    for (int probe = 0; probe < 400; probe++) begin
+      logic [11:0] addr;
+      addr = (probe < 200) ? 12'(probe * 4) : 12'($urandom()) & 12'hffc;
+      if (is_mapped(addr)) continue;
+      axil_read(addr, value, resp);
+      if (resp !== DECERR || value !== 32'd0)
+        fail($sformatf("read of unmapped %h answered %0d", addr, resp));
+      axil_write(addr, $urandom(), 4'hf, resp);
+      if (resp !== DECERR) fail($sformatf("write to unmapped %h answered %0d", addr, resp));
+    end
+
+    // Default window waits for the init sweep
+    write_expect(REG_DEF_ADDR, 32'd1, OKAY);
+    write_expect(REG_DEF_CMD, 32'd1, OKAY);
+    repeat (40) begin
+      @(posedge clk);
+      if (csr_mq_valid) fail("default access issued before init_done");
+    end
+    read_expect(REG_DEF_STATUS, 32'd1);
+    write_expect(REG_DEF_CMD, 32'd1, SLVERR);
+    @(negedge clk);
+    init_done = 1'b1;
+    wait_default_idle();
+    if (def_reads != 1) fail("the default read before init was not issued once");
+    read_expect(REG_STATUS, 32'h3);
+
+    // Default writes and reads through the maintenance model
+    for (int trial = 0; trial < 60; trial++) begin
+      bit family;
+      int unsigned vrf;
+      logic [NH_BITS-1:0] nh;
+      bit valid;
+      family = $urandom_range(1);
+      vrf = $urandom_range(VRFS - 1);
+      nh = NH_BITS'($urandom());
+      valid = $urandom_range(1);
+      if ($urandom_range(1) == 0) begin
+        default_access(1'b1, family, vrf, nh, valid);
+      end else begin
+        def_err[family][vrf] = 2'($urandom_range(2));
+        default_access(1'b0, family, vrf, '0, 1'b0);
+        read_expect(REG_DEF_DATA, {def_valid[family][vrf], 31'(def_nh[family][vrf])});
+        read_expect(REG_DEF_STATUS, {29'd0, def_err[family][vrf], 1'b0});
+      end
+    end
+    if (def_reads < 10 || def_writes < 10) fail("too few default accesses");
+
+    // Default command refusals
+    write_expect(REG_DEF_ADDR, 32'(VRFS), OKAY);
+    write_expect(REG_DEF_CMD, 32'd1, SLVERR);
+    write_expect(REG_DEF_ADDR, 32'hffff, OKAY);
+    write_expect(REG_DEF_CMD, 32'd2, SLVERR);
+    write_expect(REG_DEF_ADDR, 32'd0, OKAY);
+    write_expect(REG_DEF_CMD, 32'd0, SLVERR);
+    write_expect(REG_DEF_CMD, 32'd3, SLVERR);
+    ready_percent = 0;
+    write_expect(REG_DEF_CMD, 32'd1, OKAY);
+    write_expect(REG_DEF_CMD, 32'd2, SLVERR);
+    read_reg(REG_DEF_STATUS, value);
+    if (!value[0]) fail("DEF_STATUS.busy low while the request waits");
+    ready_percent = 60;
+    wait_default_idle();
+    read_expect(REG_DEF_DATA, {def_valid[0][0], 31'(def_nh[0][0])});
+
+    // Enable with the reset layout, which the register checks above changed
+    write_expect(REG_CTRL, 32'd1, OKAY);
+    wait_enabled();
+    if (clear_requests != 1) fail("no clear request after a layout change");
+    read_expect(REG_STATUS, 32'h11);
+    write_expect(REG_CLASS_BASE, 32'h8000_0101, SLVERR);
+    write_expect(REG_OWNER_BASE, 32'h8000_0000, SLVERR);
+    try_layout(good_layout(), "good layout");
+    read_expect(REG_STATUS, {16'd0, reference_density(good_layout()), 8'h11});
+
+    // A second enable without a layout change clears nothing
+    write_expect(REG_CTRL, 32'd0, OKAY);
+    if (enabled) fail("enabled stayed up after CTRL.enable was cleared");
+    write_expect(REG_CTRL, 32'd1, OKAY);
+    wait_enabled();
+    if (clear_requests != 2) fail("second enable cleared the table again");
+
+    // Disable and enable again before the requested sweep has started
+    write_expect(REG_CTRL, 32'd0, OKAY);
+    write_expect(REG_CLASS_BASE + 12'h30, 32'd0, OKAY);
+    sweep_delay = 40;
+    write_expect(REG_CTRL, 32'd1, OKAY);
+    write_expect(REG_CTRL, 32'd0, OKAY);
+    write_expect(REG_CTRL, 32'd1, OKAY);
+    if (!sweeping && enabled) fail("enabled ahead of the pending sweep");
+    wait_enabled();
+    sweep_delay = 4;
+    if (clear_requests != 3) fail("the pending clear was requested again or lost");
+
+    // Class writes refused while enabled, busy or with the pipe in use
+    write_expect(REG_CLASS_BASE + 12'h10, 32'd0, SLVERR);
+    write_expect(REG_CTRL, 32'd0, OKAY);
+    @(negedge clk);
+    cmd_busy = 1'b1;
+    read_expect(REG_STATUS, {16'd0, reference_density(good_layout()), 8'h01});
+    write_expect(REG_CLASS_BASE + 12'h10, 32'd0, SLVERR);
+    write_expect(REG_OWNER_BASE, 32'd0, SLVERR);
+    @(negedge clk);
+    cmd_busy   = 1'b0;
+    pipe_empty = 1'b0;
+    write_expect(REG_OWNER_BASE, 32'd0, SLVERR);
+    @(negedge clk);
+    pipe_empty = 1'b1;
+    layout = good_layout();
+    read_expect(
+        REG_CLASS_BASE, {
+        layout.on[0], 7'd0, 8'(layout.index_end[0]), 8'(layout.max_len[0]), 8'(layout.min_len[0])});
+
+    // Each rule of the enable check failing alone
+    layout = good_layout();
+    layout.min_len[0] = 0;
+    try_layout(layout, "min_len 0");
+    layout = good_layout();
+`ifdef WTN_REDUCED
+    layout.min_len[4]   = 5;
+    layout.index_end[4] = 4;
+    layout.max_len[4]   = 4;
+`else
+    layout.min_len[1] = 33;
+`endif
+    try_layout(layout, "min_len above max_len");
+    layout = good_layout();
+    layout.max_len[0] = V4_BITS + 1;
+`ifndef WTN_REDUCED
+    layout.max_len[1] = V4_BITS + 1;
+    layout.max_len[0] = 24;
+`endif
+    try_layout(layout, "max_len above the family width");
+    layout = good_layout();
+    layout.index_end[0] = SET_BITS - 1;
+    try_layout(layout, "P below SET_BITS");
+    layout = good_layout();
+    layout.index_end[0] = V4_BITS + 1;
+    try_layout(layout, "P above the entry width");
+    layout = good_layout();
+`ifdef WTN_REDUCED
+    layout.index_end[4] = V6_BITS / 2 + 1;
+    try_layout(layout, "P above the two-way entry width");
+    layout = empty_layout();
+    set_class(layout, 0, 1, 5, 4);
+    set_class(layout, 1, 6, 8, 7);
+    own(layout, 0, 0);
+    own(layout, 1, 1);
+    try_layout(layout, "P above min_len outside the shortest class");
+    layout.index_end[1] = 6;
+    try_layout(layout, "two IPv4 classes");
+    layout.min_len[1]   = 5;
+    layout.index_end[1] = 5;
+    try_layout(layout, "overlapping classes");
+    layout = empty_layout();
+    set_class(layout, 4, 3, 6, 3);
+    own(layout, 0, 4);
+    try_layout(layout, "IPv6 class across the half");
+    layout = empty_layout();
+    set_class(layout, 4, 5, 8, 5);
+    own(layout, 0, 4);
+    try_layout(layout, "four-way class with two ways");
+    layout = good_layout();
+    layout.owner[1] = 0;
+    try_layout(layout, "class without a bank");
+    layout = empty_layout();
+    set_class(layout, 0, 1, 8, 8);
+    own(layout, 0, 0);
+    own(layout, 1, 2);
+    try_layout(layout, "bank owned by a disabled class");
+`else
+    layout.index_end[1] = 26;
+    try_layout(layout, "P above min_len outside the shortest class");
+    layout = good_layout();
+    layout.max_len[4] = 62;
+    layout.min_len[5] = 63;
+    layout.index_end[5] = 63;
+    try_layout(layout, "IPv6 class across the half");
+    layout = good_layout();
+    layout.min_len[1] = 24;
+    layout.index_end[1] = 24;
+    try_layout(layout, "overlapping classes");
+    layout = good_layout();
+    layout.owner[3] = 0;
+    layout.owner[4] = 0;
+    try_layout(layout, "class without a bank");
+    layout = good_layout();
+    own(layout, 15, 3);
+    try_layout(layout, "bank owned by a disabled class");
+    layout = good_layout();
+    layout.index_end[4] = 65;
+    try_layout(layout, "P above the two-way entry width");
+`endif
+
+    // Random layouts against the reference check and density rule
+    for (int trial = 0; trial < 150; trial++)
+    try_layout(random_layout(), $sformatf("random layout %0d", trial));
+    write_expect(REG_CTRL, 32'd0, OKAY);
+
+    // Counters, saturation and clear
+    write_expect(REG_CNT_CLEAR, 32'd1, OKAY);
+    model_clear();
+    events_on = 1'b1;
+    repeat (3000) @(posedge clk);
+    events_on = 1'b0;
+    repeat (3) @(posedge clk);
+    for (int counter = 0; counter < NUM_COUNTERS; counter++)
+    read_expect(REG_CNT_BASE + 12'(4 * counter), 32'(counter_model[counter]));
+    @(negedge clk);
+    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+      dut.counters_reg[counter*COUNTER_BITS+:COUNTER_BITS] = 32'hffff_fff0;
+      counter_model[counter] = 32'hffff_fff0;
+    end
+    events_on = 1'b1;
+    repeat (600) @(posedge clk);
+    events_on = 1'b0;
+    repeat (3) @(posedge clk);
+    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+      if (counter_model[counter] != 32'hffff_ffff) fail("saturation never reached in the model");
+      read_expect(REG_CNT_BASE + 12'(4 * counter), 32'hffff_ffff);
+    end
+    write_expect(REG_CNT_CLEAR, 32'd0, OKAY);
+    read_expect(REG_CNT_BASE, 32'hffff_ffff);
+    write_expect(REG_CNT_CLEAR, 32'd1, OKAY);
+    model_clear();
+    for (int counter = 0; counter < NUM_COUNTERS; counter++)
+    read_expect(REG_CNT_BASE + 12'(4 * counter), 32'd0);
+
+    // Occupancy and overflow count follow their inputs
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++)
+    class_occ[class_id*OCC_BITS+:OCC_BITS] = $urandom();
+    ovf_count = OVF_CNT_BITS'($urandom_range(OVF_DEPTH));
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++)
+    read_expect(REG_CLASS_BASE + 12'(16 * class_id + 4), class_occ[class_id*OCC_BITS+:OCC_BITS]);
+    read_expect(REG_OVF_COUNT, 32'(ovf_count));
+
+    // Fault queue registers and pop
+    @(negedge clk);
+    fault_valid = 1'b1;
+    fault_bank  = 5'(NUM_BANKS + 1);
+    fault_way   = 8'd3;
+    fault_set   = 16'h0a5c;
+    fault_count = 5'd7;
+    fault_lost  = 16'h1234;
+    read_expect(REG_FAULT_HEAD, {1'b1, 2'd0, 5'(NUM_BANKS + 1), 8'd3, 16'h0a5c});
+    read_expect(REG_FAULT_STAT, {16'h1234, 11'd0, 5'd7});
+    pops = 0;
+    write_expect(REG_FAULT_POP, 32'hdead_beef, OKAY);
+    repeat (3) @(posedge clk);
+    if (pops != 1) fail($sformatf("FAULT_POP gave %0d pulses", pops));
+
+    // Interrupts
+    read_expect(REG_IRQ_STATUS, 32'h1);
+    if (irq) fail("irq with no enable");
+    write_expect(REG_IRQ_ENABLE, 32'h1, OKAY);
+    repeat (2) @(posedge clk);
+    if (!irq) fail("irq missing for a pending fault");
+    @(negedge clk);
+    fault_valid = 1'b0;
+    repeat (2) @(posedge clk);
+    if (irq) fail("irq stayed after the fault queue emptied");
+    @(negedge clk);
+    fault_overflow = 1'b1;
+    @(negedge clk);
+    fault_overflow = 1'b0;
+    report_dropped = 1'b1;
+    @(negedge clk);
+    report_dropped = 1'b0;
+    read_expect(REG_IRQ_STATUS, 32'h6);
+    if (irq) fail("irq for a disabled source");
+    write_expect(REG_IRQ_ENABLE, 32'h4, OKAY);
+    repeat (2) @(posedge clk);
+    if (!irq) fail("irq missing for report_dropped");
+    write_expect(REG_IRQ_STATUS, 32'h4, OKAY);
+    read_expect(REG_IRQ_STATUS, 32'h2);
+    repeat (2) @(posedge clk);
+    if (irq) fail("irq stayed after W1C");
+    write_expect(REG_IRQ_STATUS, 32'h3, OKAY);
+    read_expect(REG_IRQ_STATUS, 32'h0);
+
+    // Reset in the middle of a default access and an enable
+    write_expect(REG_SCRUB_RATE, 32'd5, OKAY);
+    ready_percent = 0;
+    write_expect(REG_DEF_CMD, 32'd1, OKAY);
+    fork
+      begin
+        logic [1:0] lost;
+        axil_write(REG_CTRL, 32'd1, 4'hf, lost);
+      end
+      begin
+        repeat (2) @(posedge clk);
+      end
+    join_any
+    disable fork;
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_bready  = 1'b0;
+    do_reset();
+    ready_percent = 60;
+    read_expect(REG_DEF_STATUS, 32'd0);
+    read_expect(REG_CTRL, 32'd0);
+    read_expect(REG_SCRUB_RATE, 32'd256);
+    read_expect(REG_CLASS_BASE, 32'd0);
+    read_expect(REG_CNT_BASE, 32'd0);
+    if (enabled || csr_mq_valid) fail("enable or request survived reset");
+
+    $display("%0d layouts passed the check, %0d failed, %0d with density warnings", layouts_passed,
+             layouts_failed, layouts_warned);
+    $display("%0d default reads, %0d default writes, %0d clear requests", def_reads, def_writes,
+             clear_requests);
+    if (layouts_passed < 10 || layouts_failed < 10 || layouts_warned < 10)
+      fail("random layouts did not reach both outcomes");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
+
+bind wtn_csr wtn_csr_chk #(
+    .NUM_BANKS(NUM_BANKS),
+    .SET_BITS(SET_BITS),
+    .WAYS(WAYS),
+    .V4_BITS(V4_BITS),
+    .V6_BITS(V6_BITS),
+    .VRF_BITS(VRF_BITS),
+    .NH_BITS(NH_BITS),
+    .OVF_DEPTH(OVF_DEPTH),
+    .REPAIR_DEPTH(REPAIR_DEPTH)
+) u_csr_chk (.*);

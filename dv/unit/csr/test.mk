@@ -1,0 +1,11 @@
+TESTS += csr
+csr_TOP   := tb_csr
+csr_SRCS  := rtl/wtn_csr_check.v rtl/wtn_csr.v dv/checkers/wtn_csr_chk.sv dv/unit/csr/tb_csr.sv
+csr_FLAGS :=
+csr_ARGS  :=
+
+TESTS += csr_reduced
+csr_reduced_TOP   := tb_csr
+csr_reduced_SRCS  := $(csr_SRCS)
+csr_reduced_FLAGS := -DWTN_REDUCED
+csr_reduced_ARGS  :=
