@@ -256,7 +256,7 @@ wtn_csr outputs: ``class_cfg`` (NUM_CLASSES*CC_BITS), ``bank_owner``
 (NUM_BANKS*BO_BITS), ``enabled`` (effective enable for searches and new
 commands), ``clear_req`` (one-cycle request for a clearing sweep),
 ``scrub_rate`` (32), ``fault_pop`` (one cycle). Inputs: ``init_done``,
-``sweeping``, ``cmd_busy``, ``pipe_empty`` (no slot in cycles 1 to 11),
+``sweeping``, ``cmd_busy``, ``pipe_empty`` (no search in cycles 1 to 11),
 ``class_occ`` (NUM_CLASSES*OCC_BITS), ``ovf_count``, ``fault_valid``,
 ``fault_bank`` (5), ``fault_way`` (8), ``fault_set`` (16), ``fault_count`` (5),
 ``fault_lost`` (16), ``fault_overflow`` and ``report_dropped`` (one-cycle
@@ -273,7 +273,8 @@ fallen again. Writing 0 drops ``enabled`` at once; a command already started
 runs to its end because the engines never look at ``enabled``.
 
 wtn_ecc inputs: the cmp report (``s7_rpt_*``), the default report from wtn_arb
-(``def_rpt_valid``, ``def_rpt_family``, ``def_rpt_vrf``, ``def_rpt_err``), the
+(``def_rpt_valid`` and ``def_rpt_err`` per family, ``def_rpt_vrf``; wtn_top
+passes the IPv4 report first when both are set), the
 maintenance response, the cycle-3 write snoop (``s3_valid``, ``s3_search``,
 ``s3_op``, ``s3_mask``, ``s3_set`` of the written bank, ``s3_raw``,
 ``s3_family``, ``s3_vrf``) used to drop known-poison entries that a write
