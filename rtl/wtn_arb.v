@@ -55,7 +55,10 @@ module wtn_arb #(
     res_hit,
     res_err
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam GROUP = 4;
   localparam GROUPS = (NUM_BANKS + GROUP - 1) / GROUP;

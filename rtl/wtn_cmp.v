@@ -45,7 +45,10 @@ module wtn_cmp #(
     s7_mrsp_rows,
     s7_mrsp_read
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam SLOTS = NUM_BANKS * WAYS;
   localparam COUNT_BITS = 8;

@@ -33,7 +33,10 @@ module wtn_cmp_bank #(
     best_nh,
     exact
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input bank_read;
   input bank_enabled;
@@ -53,9 +56,6 @@ module wtn_cmp_bank #(
   output [LEN_BITS-1:0] best_len;
   output [NH_BITS-1:0] best_nh;
   output [WAYS-1:0] exact;
-
-  localparam V6S_ENTRIES = WAYS / 2;
-  localparam V6L_ENTRIES = WAYS / 4;
 
   wire bank_live = bank_read && bank_enabled && (bank_family == family);
 

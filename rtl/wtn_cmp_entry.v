@@ -8,7 +8,10 @@ module wtn_cmp_entry #(
     parameter VRF_BITS       = 10,
     parameter NH_BITS        = 20,
     parameter OVF_DEPTH      = 128,
+    // Taken with the common set to keep instances uniform
+    /* verilator lint_off UNUSEDPARAM */
     parameter REPAIR_DEPTH   = 4,
+    /* verilator lint_on UNUSEDPARAM */
     parameter PAYLOAD_BITS   = 60,
     parameter ENTRY_LEN_BITS = 6,
     parameter ENTRY_TAG_BITS = 20
@@ -27,7 +30,10 @@ module wtn_cmp_entry #(
     entry_len,
     entry_nh
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam VRF_MSB = PAYLOAD_BITS - 1;
   localparam LEN_MSB = VRF_MSB - VRF_BITS;

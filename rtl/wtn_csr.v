@@ -536,8 +536,9 @@ module wtn_csr #(
     amounts[CNT_SEARCHES*8] = cnt_search;
     amounts[CNT_HITS*8] = cnt_res_push && cnt_res_hit;
     amounts[CNT_ERR_RESULTS*8] = cnt_res_push && cnt_res_err;
-    for (status = 0; status < NUM_STATUS; status = status + 1)
-    amounts[(CNT_CMD_STATUS+status)*8] = cpl_count_valid && cpl_count_status == status[3:0];
+    for (status = 0; status < NUM_STATUS; status = status + 1) begin
+      amounts[(CNT_CMD_STATUS+status)*8] = cpl_count_valid && cpl_count_status == status[3:0];
+    end
     amounts[CNT_MAINT_CMD*8] = cnt_maint_cmd;
     amounts[CNT_CORRECTED*8+:8] = cnt_corr;
     amounts[CNT_UNCORR*8+:8] = cnt_unc;

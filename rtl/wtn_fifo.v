@@ -8,7 +8,10 @@ module wtn_fifo #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
+    // Taken with the common set to keep instances uniform
+    /* verilator lint_off UNUSEDPARAM */
     parameter REPAIR_DEPTH = 4,
+    /* verilator lint_on UNUSEDPARAM */
     parameter WIDTH        = 8,
     parameter DEPTH        = 4
 ) (
@@ -22,7 +25,10 @@ module wtn_fifo #(
     m_data,
     count
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam PTR_BITS = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam COUNT_BITS = $clog2(DEPTH + 1);

@@ -16,7 +16,10 @@ module wtn_first_set #(
     found,
     index
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input [WIDTH-1:0] bits;
   output found;

@@ -8,7 +8,10 @@ module wtn_len_pick #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
+    // Taken with the common set to keep instances uniform
+    /* verilator lint_off UNUSEDPARAM */
     parameter REPAIR_DEPTH = 4,
+    /* verilator lint_on UNUSEDPARAM */
     parameter COUNT        = 4,
     parameter PAYLOAD_BITS = 20
 ) (
@@ -20,7 +23,10 @@ module wtn_len_pick #(
     out_payload,
     out_select
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input [COUNT-1:0] in_hit;
   input [COUNT*LEN_BITS-1:0] in_len;

@@ -45,7 +45,10 @@ module wtn_ovf #(
     s7_rd_nh,
     count
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam GROUP = 4;
   localparam LEVEL1 = (OVF_DEPTH + GROUP - 1) / GROUP;

@@ -8,7 +8,10 @@ module wtn_ovf_entry #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
+    // Taken with the common set to keep instances uniform
+    /* verilator lint_off UNUSEDPARAM */
     parameter REPAIR_DEPTH = 4
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     clk,
     rst_n,
@@ -34,7 +37,10 @@ module wtn_ovf_entry #(
     entry_prefix,
     entry_nh
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input clk;
   input rst_n;

@@ -20,7 +20,10 @@ module wtn_ovf_level #(
     out_len,
     out_nh
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam PADDED = OUTPUTS * GROUP;
 

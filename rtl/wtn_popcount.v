@@ -15,7 +15,10 @@ module wtn_popcount #(
     bits,
     count
 );
+  // Each unit uses a subset of the shared definitions
+  /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam LOW_WIDTH = WIDTH / 2;
   localparam HIGH_WIDTH = WIDTH - LOW_WIDTH;

@@ -460,7 +460,7 @@ module tb_wtn_cmp #(
   endtask
 
   initial begin
-    int watchdog = 0;
+    static int watchdog = 0;
     fork
       begin
         while (watchdog < WATCHDOG) begin

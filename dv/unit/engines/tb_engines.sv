@@ -1113,7 +1113,7 @@ module tb_engines;
 
   function automatic logic [ADDR_BITS-1:0] random_addr();
     logic [ADDR_BITS-1:0] addr;
-    for (int i = 0; i < ADDR_BITS; i += 32) addr = (addr << 32) | ADDR_BITS'($urandom);
+    for (int i = 0; i < ADDR_BITS; i += 32) addr = ADDR_BITS'({addr, 32'($urandom)});
     return addr;
   endfunction
 

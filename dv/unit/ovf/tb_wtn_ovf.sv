@@ -176,8 +176,7 @@ module tb_wtn_ovf #(
           fail("rd family", int'(s7_rd_family), int'(exp.rd_family));
         if (s7_rd_vrf !== exp.rd_vrf) fail("rd vrf", int'(s7_rd_vrf), int'(exp.rd_vrf));
         if (int'(s7_rd_len) != exp.rd_len) fail("rd len", int'(s7_rd_len), exp.rd_len);
-        if (s7_rd_addr !== exp.rd_addr)
-          fail("rd addr", int'(s7_rd_addr[31:0]), int'(exp.rd_addr[31:0]));
+        if (s7_rd_addr !== exp.rd_addr) fail("rd addr", int'(s7_rd_addr), int'(exp.rd_addr));
         if (s7_rd_nh !== exp.rd_nh) fail("rd nh", int'(s7_rd_nh), int'(exp.rd_nh));
       end
     end
@@ -285,8 +284,8 @@ module tb_wtn_ovf #(
   endtask
 
   initial begin
-    int   cycle = 0;
-    logic last_flush = 1'b0;
+    static int   cycle = 0;
+    static logic last_flush = 1'b0;
     fork
       begin
         repeat (VECTORS * 2 + 1000) @(posedge clk);
