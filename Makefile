@@ -17,11 +17,13 @@ include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
 SELECTED_TESTS := $(if $(TESTS_ONLY),$(TESTS_ONLY),$(TESTS))
 TEST_RESULTS   := $(addprefix build/test/,$(addsuffix .result,$(SELECTED_TESTS)))
 TEST_JOBS      ?= $(NPROC)
-BUILD_JOBS     ?= $(if $(filter 1,$(words $(SELECTED_TESTS))),$(NPROC),2)
+BUILD_JOBS     ?= $(if $(filter 1,$(words $(SELECTED_TESTS))),$(NPROC),4)
 RUN_TIMEOUT    ?= 300
 BUILD_TIMEOUT  ?= 900
 
-export BUILD_JOBS RUN_TIMEOUT BUILD_TIMEOUT
+TEST_RUN_ID    := $(shell date +%s%N)
+
+export BUILD_JOBS RUN_TIMEOUT BUILD_TIMEOUT TEST_RUN_ID
 
 # Compiler cache shared by every test build, mutant copies included. Most of
 # a build is the Verilator runtime and unchanged modules, so this pays off.
@@ -43,7 +45,7 @@ test:
 
 build/test/%.result: FORCE
 	@TEST_TOP='$($*_TOP)' TEST_SRCS='$($*_SRCS)' TEST_FLAGS='$($*_FLAGS)' \
-	  TEST_ARGS='$($*_ARGS)' scripts/run_test.sh $*
+	  TEST_ARGS='$($*_ARGS)' TEST_BUILD='$($*_BUILD)' scripts/run_test.sh $*
 
 # Static checks
 lint:

@@ -12,7 +12,8 @@ build_timeout=${BUILD_TIMEOUT:-900}
 run_timeout=${RUN_TIMEOUT:-300}
 
 outdir=build/test
-mdir=$outdir/$name
+build_name=${TEST_BUILD:-$name}
+mdir=$outdir/$build_name
 log=$outdir/$name.log
 result=$outdir/$name.result
 mkdir -p "$outdir"
@@ -37,17 +38,32 @@ fi
 start=$(date +%s)
 
 # Build
+# Tests that name one build share it: the first to take the lock builds, the
+# others reuse the binary if it was made in this run with the same inputs.
 # Verilator runs its own make, which must not join our jobserver. A build
 # killed by the timeout would otherwise take the jobserver's tokens with it.
-# shellcheck disable=SC2086
-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-  timeout --kill-after=10 "$build_timeout" \
-  verilator --binary --timing --assert -Wno-fatal \
-  --x-assign unique --x-initial unique \
-  -Irtl -Idv/include $flags \
-  --top-module "$top" $srcs \
-  -Mdir "$mdir" --build-jobs "$build_jobs" >"$log" 2>&1
-build_rc=$?
+stamp_want=$(printf '%s\n' "${TEST_RUN_ID:-}" "$top" "$srcs" "$flags" | md5sum | cut -d' ' -f1)
+exec 9>"$outdir/$build_name.lock"
+flock 9
+if [ -x "$mdir/V$top" ] && [ "$(cat "$mdir/.stamp" 2>/dev/null)" = "$stamp_want" ]; then
+  echo "---- reusing the build in $mdir" >"$log"
+  build_rc=0
+else
+  rm -f "$mdir/.stamp"
+  # shellcheck disable=SC2086
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+    timeout --kill-after=10 "$build_timeout" \
+    verilator --binary --timing --assert -Wno-fatal \
+    --x-assign unique --x-initial unique \
+    -Irtl -Idv/include $flags \
+    --top-module "$top" $srcs \
+    -Mdir "$mdir" --build-jobs "$build_jobs" >"$log" 2>&1
+  build_rc=$?
+  if [ $build_rc -eq 0 ]; then
+    echo "$stamp_want" >"$mdir/.stamp"
+  fi
+fi
+flock -u 9
 if [ $build_rc -eq 124 ] || [ $build_rc -eq 137 ]; then
   finish FAIL build-timeout "build timed out after ${build_timeout} s, see $log"
 elif [ $build_rc -ne 0 ] || [ ! -x "$mdir/V$top" ]; then
@@ -55,7 +71,7 @@ elif [ $build_rc -ne 0 ] || [ ! -x "$mdir/V$top" ]; then
 fi
 
 # Run
-run_log=$mdir/run.log
+run_log=$outdir/$name.run.log
 # shellcheck disable=SC2086
 timeout --kill-after=10 "$run_timeout" \
   "$mdir/V$top" +verilator+rand+reset+2 +verilator+seed+1 $args \

@@ -1,0 +1,996 @@
+// Witney-LPM top-level harness: drivers, monitors, scoreboard and backdoor
+
+// Backdoor paths into the bank and default-table RAM models
+`define WTN_BANK_MEM(b) dut.g_bank[b].u_bank.u_ram.mem
+`define WTN_DEF_V4_MEM dut.u_arb.u_def_v4.mem
+`define WTN_DEF_V6_MEM dut.u_arb.u_def_v6.mem
+
+module wtn_tb_top #(
+    parameter NUM_BANKS    = 16,
+    parameter SET_BITS     = 12,
+    parameter WAYS         = 4,
+    parameter V4_BITS      = 32,
+    parameter V6_BITS      = 128,
+    parameter VRF_BITS     = 10,
+    parameter NH_BITS      = 20,
+    parameter OVF_DEPTH    = 128,
+    parameter REPAIR_DEPTH = 4
+) ();
+  import wtn_tb_pkg::wtn_model;
+  import wtn_tb_pkg::cmd_t;
+  import wtn_tb_pkg::cpl_t;
+  import wtn_tb_pkg::expect_t;
+  import wtn_tb_pkg::answer_t;
+  import wtn_tb_pkg::key_t;
+  import wtn_tb_pkg::addr_t;
+  import wtn_tb_pkg::beat_t;
+  import wtn_tb_pkg::make_key;
+  import wtn_tb_pkg::key_len;
+  import wtn_tb_pkg::key_vrf;
+  import wtn_tb_pkg::key_family;
+  import wtn_tb_pkg::key_addr;
+  import wtn_tb_pkg::key_str;
+  import wtn_tb_pkg::addr_str;
+  import wtn_tb_pkg::addr_in;
+  import wtn_tb_pkg::random_addr;
+  import wtn_tb_pkg::prefix_mask;
+  import wtn_tb_pkg::place_t;
+
+`include "wtn_defs.vh"
+
+  localparam int STATUS_INIT_DONE = 0;
+  localparam int STATUS_IDLE = 1;
+  localparam int STATUS_CONFIG_ERROR = 2;
+  localparam int STATUS_SWEEPING = 3;
+  localparam int STATUS_ENABLED = 4;
+  localparam int S3_DELAY = 3;
+
+  // Clock, reset, cycle count
+
+  logic clk = 0;
+  logic rst_n = 0;
+  int cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT ports
+
+  logic                    s_search_valid = 0;
+  logic                    s_search_ready;
+  logic [    VRF_BITS-1:0] s_search_vrf = 0;
+  logic                    s_search_family = 0;
+  logic [     V6_BITS-1:0] s_search_addr = 0;
+  logic [            15:0] s_search_tag = 0;
+  logic                    m_result_valid;
+  logic                    m_result_ready = 0;
+  logic [            15:0] m_result_tag;
+  logic                    m_result_hit;
+  logic [             7:0] m_result_len;
+  logic [     NH_BITS-1:0] m_result_nh;
+  logic                    m_result_error;
+  logic                    s_cmd_tvalid = 0;
+  logic                    s_cmd_tready;
+  logic [            63:0] s_cmd_tdata = 0;
+  logic                    s_cmd_tlast = 0;
+  logic                    m_cpl_tvalid;
+  logic                    m_cpl_tready = 0;
+  logic [            63:0] m_cpl_tdata;
+  logic                    m_cpl_tlast;
+  logic                    s_axil_awvalid = 0;
+  logic                    s_axil_awready;
+  logic [            11:0] s_axil_awaddr = 0;
+  logic [             2:0] s_axil_awprot = 0;
+  logic                    s_axil_wvalid = 0;
+  logic                    s_axil_wready;
+  logic [            31:0] s_axil_wdata = 0;
+  logic [             3:0] s_axil_wstrb = 0;
+  logic                    s_axil_bvalid;
+  logic                    s_axil_bready = 0;
+  logic [             1:0] s_axil_bresp;
+  logic                    s_axil_arvalid = 0;
+  logic                    s_axil_arready;
+  logic [            11:0] s_axil_araddr = 0;
+  logic [             2:0] s_axil_arprot = 0;
+  logic                    s_axil_rvalid;
+  logic                    s_axil_rready = 0;
+  logic [            31:0] s_axil_rdata;
+  logic [             1:0] s_axil_rresp;
+  logic                    irq;
+
+  wtn_top #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_search_valid (s_search_valid),
+      .s_search_ready (s_search_ready),
+      .s_search_vrf   (s_search_vrf),
+      .s_search_family(s_search_family),
+      .s_search_addr  (s_search_addr),
+      .s_search_tag   (s_search_tag),
+      .m_result_valid (m_result_valid),
+      .m_result_ready (m_result_ready),
+      .m_result_tag   (m_result_tag),
+      .m_result_hit   (m_result_hit),
+      .m_result_len   (m_result_len),
+      .m_result_nh    (m_result_nh),
+      .m_result_error (m_result_error),
+      .s_cmd_tvalid   (s_cmd_tvalid),
+      .s_cmd_tready   (s_cmd_tready),
+      .s_cmd_tdata    (s_cmd_tdata),
+      .s_cmd_tlast    (s_cmd_tlast),
+      .m_cpl_tvalid   (m_cpl_tvalid),
+      .m_cpl_tready   (m_cpl_tready),
+      .m_cpl_tdata    (m_cpl_tdata),
+      .m_cpl_tlast    (m_cpl_tlast),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (s_axil_awprot),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (s_axil_arprot),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .irq            (irq)
+  );
+
+  // Scoreboard state
+
+  wtn_model model = new();
+  int failures = 0;
+  int max_cycles = 2_000_000;
+
+  int first_failure = -1;
+
+  // Keep running a little after the first error so that its dumps print
+  function automatic void fail(string text);
+    failures++;
+    if (first_failure < 0) first_failure = cycle;
+    $display("[%0d] ERROR: %s", cycle, text);
+  endfunction
+
+  always @(posedge clk) begin
+    if (first_failure >= 0 && (cycle - first_failure > 2000 || failures >= 20)) begin
+      $display("TEST FAILED: %0d errors, the first at cycle %0d", failures, first_failure);
+      $fatal(1);
+    end
+  end
+
+  function automatic void check_config();
+    if (NUM_BANKS != wtn_tb_pkg::NUM_BANKS || SET_BITS != wtn_tb_pkg::SET_BITS ||
+        WAYS != wtn_tb_pkg::WAYS || V4_BITS != wtn_tb_pkg::V4_BITS ||
+        V6_BITS != wtn_tb_pkg::V6_BITS || VRF_BITS != wtn_tb_pkg::VRF_BITS ||
+        NH_BITS != wtn_tb_pkg::NH_BITS || OVF_DEPTH != wtn_tb_pkg::OVF_DEPTH)
+      $fatal(1, "harness parameters differ from the testbench package (build with WTN_REDUCED?)");
+  endfunction
+
+  initial check_config();
+
+  // Traffic knobs, percentages
+
+  int search_rate = 0;
+  int search_hit_pct = 70;
+  int search_v6_pct = 20;
+  int search_vrf_max = 0;
+  int result_ready_pct = 100;
+  int cpl_ready_pct = 100;
+  int cmd_gap_pct = 0;
+
+  // Memory-error expectation: 0 no flag allowed, 1 flag allowed with exact
+  // results, 2 flag allowed and a flagged result may have lost routes
+  int ecc_mode = 0;
+  key_t flag_blocks[$];
+  int flag_fixed[$];
+
+  // Statistics
+  int searches_accepted = 0;
+  int results_checked = 0;
+  int hits_seen = 0;
+  int errors_seen = 0;
+  int latency_min = 1 << 30;
+  int latency_max = 0;
+  int latency_samples = 0;
+  int completions = 0;
+  int status_count[NUM_STATUS];
+  bit measure_accept = 0;
+  int accept_window_min = 16;
+  int accept_windows = 0;
+  int offered_run = 0;
+  bit [15:0] accept_history = 0;
+  int last_result_stall = -1000;
+
+  // Cover counts
+  int cover_result[2][3];
+  int cover_inflight = 0;
+  int cover_result_stalled = 0;
+  int cover_cpl_stalled = 0;
+  int last_cpl_stall = -1000;
+
+  // Search driver
+
+  typedef struct {
+    bit family;
+    int vrf;
+    addr_t addr;
+  } search_t;
+
+  search_t search_queue[$];
+  bit search_taken = 0;
+  int search_tag = 0;
+
+  function automatic search_t next_search();
+    search_t search;
+    if (search_queue.size() > 0) return search_queue.pop_front();
+    if (model.route_list.size() > 0 && $urandom_range(99) < search_hit_pct) begin
+      key_t key;
+      key = model.random_route();
+      search.family = key_family(key);
+      search.vrf = key_vrf(key);
+      search.addr = addr_in(key_addr(key), key_len(key), search.family);
+    end else begin
+      search.family = $urandom_range(99) < search_v6_pct;
+      search.vrf = $urandom_range(search_vrf_max);
+      search.addr = random_addr(search.family);
+    end
+    return search;
+  endfunction
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (s_search_valid && !search_taken) continue;
+      search_taken = 0;
+      if (rst_n && (search_queue.size() > 0 || search_rate > 0) &&
+          $urandom_range(99) < (search_queue.size() > 0 ? 100 : search_rate)) begin
+        search_t search;
+        search = next_search();
+        s_search_valid <= 1;
+        s_search_family <= search.family;
+        s_search_vrf <= VRF_BITS'(search.vrf);
+        s_search_addr <= search.family ? search.addr :
+            search.addr | (random_addr(1) & ~prefix_mask(V4_BITS));
+        s_search_tag <= 16'(search_tag++);
+      end else begin
+        s_search_valid <= 0;
+      end
+    end
+  end
+
+  // Command driver
+
+  cmd_t cmd_queue[$];
+  cmd_t cmd_current;
+  int cmd_beat = 0;
+  bit cmd_busy = 0;
+  bit cmd_taken = 0;
+  int cmd_tag = 1;
+
+  task automatic send(cmd_t cmd);
+    cmd_queue.push_back(cmd);
+  endtask
+
+  function automatic int next_tag();
+    cmd_tag = (cmd_tag + 1) & 16'hffff;
+    return cmd_tag;
+  endfunction
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        s_cmd_tvalid <= 0;
+        cmd_busy = 0;
+        cmd_taken = 0;
+        continue;
+      end
+      if (s_cmd_tvalid && !cmd_taken) continue;
+      cmd_taken = 0;
+      if (!cmd_busy && cmd_queue.size() > 0) begin
+        cmd_current = cmd_queue.pop_front();
+        cmd_beat = 0;
+        cmd_busy = 1;
+      end
+      if (cmd_busy && $urandom_range(99) >= cmd_gap_pct) begin
+        s_cmd_tvalid <= 1;
+        s_cmd_tdata <= cmd_current.beats[cmd_beat];
+        s_cmd_tlast <= cmd_current.lasts[cmd_beat];
+      end else begin
+        s_cmd_tvalid <= 0;
+      end
+    end
+  end
+
+  // Ready patterns
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      m_result_ready <= $urandom_range(99) < result_ready_pct;
+      m_cpl_tready <= $urandom_range(99) < cpl_ready_pct;
+    end
+  end
+
+  // Monitors
+
+  expect_t expected[$];
+  cpl_t cpl_log[$];
+  cpl_t cpl_partial;
+  cmd_t cpl_cmd;
+  int cpl_beats_expected = 0;
+
+  function automatic bit covers(key_t block, bit family, int vrf, addr_t addr);
+    return key_family(block) == family && key_vrf(block) == vrf &&
+        ((addr ^ key_addr(block)) & prefix_mask(key_len(block))) == 0;
+  endfunction
+
+  function automatic void record_search();
+    expect_t exp;
+    exp.tag = s_search_tag;
+    exp.family = s_search_family;
+    exp.vrf = s_search_vrf;
+    exp.addr = s_search_addr;
+    if (!exp.family) exp.addr &= prefix_mask(V4_BITS);
+    exp.accept_cycle = cycle;
+    exp.drained = drained;
+    model.answers(exp.family, exp.vrf, exp.addr, exp.answers);
+    exp.error_allowed = ecc_mode > 0;
+    exp.degrade_allowed = ecc_mode > 1;
+    exp.must_error = 0;
+    exp.flag_hits.delete();
+    foreach (flag_blocks[i])
+      if (covers(flag_blocks[i], exp.family, exp.vrf, exp.addr) && model.en_state == 1)
+        exp.flag_hits.push_back(i);
+    expected.push_back(exp);
+    searches_accepted++;
+  endfunction
+
+  function automatic string answer_str(answer_t answer);
+    if (!answer.hit) return "miss";
+    return $sformatf("hit /%0d nh %0d", answer.len, answer.nh);
+  endfunction
+
+  task automatic check_result();
+    expect_t exp;
+    answer_t seen;
+    bit match;
+    string options;
+    if (expected.size() == 0) begin
+      fail($sformatf("result tag %0h with no search outstanding", m_result_tag));
+      return;
+    end
+    exp = expected.pop_front();
+
+    // A repair seen by the backdoor before this search read the row clears the need for the flag
+    foreach (exp.flag_hits[i])
+      if (exp.flag_hits[i] < flag_fixed.size() && (flag_fixed[exp.flag_hits[i]] < 0 ||
+          exp.accept_cycle + S3_DELAY < flag_fixed[exp.flag_hits[i]] - 2))
+        exp.must_error = 1;
+    seen = '{m_result_hit, int'(m_result_len), int'(m_result_nh)};
+    if (!seen.hit && (m_result_len != 0 || m_result_nh != 0))
+      fail($sformatf("miss with len %0d nh %0d", m_result_len, m_result_nh));
+    match = 0;
+    options = "";
+    foreach (exp.answers[i]) begin
+      answer_t answer;
+      answer = exp.answers[i];
+      answer.nh &= (1 << NH_BITS) - 1;
+      if (answer == seen) match = 1;
+      options = {options, " ", answer_str(answer)};
+    end
+    if (!match && m_result_error && exp.degrade_allowed &&
+        model.degraded_ok(exp.family, exp.vrf, exp.addr, seen))
+      match = 1;
+    if (m_result_tag != 16'(exp.tag))
+      fail($sformatf("result tag %0h, expected %0h", m_result_tag, 16'(exp.tag)));
+    if (!match) begin
+      fail($sformatf("search vrf %0d %s accepted at %0d: seen %s%s, expected one of:%s", exp.vrf,
+                     addr_str(exp.family, exp.addr), exp.accept_cycle, answer_str(seen),
+                     m_result_error ? " (error)" : "", options));
+      foreach (exp.answers[i]) if (exp.answers[i].hit) show_places(exp.family, exp.vrf, exp.addr, exp.answers[i].len);
+      if (seen.hit) show_places(exp.family, exp.vrf, exp.addr, seen.len);
+    end
+    if (m_result_error && !exp.error_allowed)
+      fail($sformatf("search vrf %0d %s: error flag with no injected fault", exp.vrf,
+                     addr_str(exp.family, exp.addr)));
+    if (!m_result_error && exp.must_error)
+      fail($sformatf("search vrf %0d %s accepted at %0d read a faulty slot without the flag",
+                     exp.vrf, addr_str(exp.family, exp.addr), exp.accept_cycle));
+    if (last_result_stall < exp.accept_cycle && exp.drained) begin
+      int latency;
+      latency = cycle - exp.accept_cycle;
+      latency_samples++;
+      if (latency < latency_min) latency_min = latency;
+      if (latency > latency_max) latency_max = latency;
+      if (latency != RESULT_LATENCY)
+        fail($sformatf("latency %0d, specified %0d", latency, RESULT_LATENCY));
+    end
+    cover_result[exp.family][!seen.hit ? 2 : (seen.len == 0)]++;
+    if (exp.answers.size() > 1) cover_inflight++;
+    if (last_result_stall > exp.accept_cycle) cover_result_stalled++;
+    results_checked++;
+    hits_seen += m_result_hit;
+    errors_seen += m_result_error;
+  endtask
+
+  function automatic int cpl_length(cmd_t cmd, int status);
+    if (cmd.op != OP_READ_SLOT || status != ST_OK) return 1;
+    return cmd.space ? 4 : 2;
+  endfunction
+
+  task automatic check_cpl_header(beat_t beat);
+    bit [NUM_STATUS-1:0] allowed;
+    int status;
+    if (model.pending.size() == 0) begin
+      fail($sformatf("completion %016h with no command outstanding", beat));
+      cpl_cmd.op = -1;
+      return;
+    end
+    cpl_cmd = model.pending.pop_front();
+    status = int'(beat[59:56]);
+    allowed = model.allowed_status(cpl_cmd);
+    if (beat[63:60] != cpl_cmd.beats[0][63:60])
+      fail($sformatf("completion opcode %0d, sent %0d", beat[63:60], cpl_cmd.beats[0][63:60]));
+    if (beat[15:0] != 16'(cpl_cmd.tag))
+      fail($sformatf("completion tag %0h, expected %0h", beat[15:0], 16'(cpl_cmd.tag)));
+    if (status >= NUM_STATUS || !allowed[status]) begin
+      fail($sformatf("command op %0d tag %0h %s: status %0d, allowed mask %b", cpl_cmd.op,
+                     cpl_cmd.tag, (cpl_cmd.op >= 1 && cpl_cmd.op <= 3) ?
+                     key_str(make_key(cpl_cmd.family, cpl_cmd.vrf, cpl_cmd.len, cpl_cmd.addr)) :
+                     "", status, allowed));
+    end
+    if (beat[55:42] != 0 || beat[31:16] != 0 ||
+        ((cpl_cmd.op != OP_READ_SLOT || cpl_cmd.space) && beat[41:32] != 0))
+      fail($sformatf("completion reserved bits set: %016h", beat));
+    if (status < NUM_STATUS) status_count[status]++;
+    if (status == ST_FULL && cpl_cmd.op == OP_INSERT)
+      $display("[%0d] insert FULL: %s", cycle,
+               key_str(make_key(cpl_cmd.family, cpl_cmd.vrf, cpl_cmd.len, cpl_cmd.addr)));
+    model.apply(cpl_cmd, status);
+    cpl_beats_expected = cpl_length(cpl_cmd, status);
+  endtask
+
+  int reset_cycles = 0;
+
+  // Latency is only defined for a search with no stalled result ahead of it
+  bit drained = 1;
+
+  // Outputs are registered, so the check starts one edge into reset
+  always @(posedge clk) begin
+    reset_cycles <= rst_n ? 0 : reset_cycles + 1;
+    if (!rst_n) begin
+      if (reset_cycles > 0 && (s_search_ready || s_cmd_tready || m_result_valid || m_cpl_tvalid ||
+          s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid || s_axil_rvalid))
+        fail("a ready or valid output is high during reset");
+    end else begin
+      // Searches accepted before completions of this cycle are applied
+      if (s_search_valid && s_search_ready) begin
+        search_taken = 1;
+        record_search();
+      end
+
+      if (!m_result_ready) begin
+        last_result_stall = cycle;
+        drained = 0;
+      end else if (expected.size() == 0) begin
+        drained = 1;
+      end
+      if (m_result_valid && m_result_ready) check_result();
+
+      if (s_cmd_tvalid && s_cmd_tready) begin
+        cmd_taken = 1;
+        if (cmd_beat == 0) begin
+          cmd_current.sent_cycle = cycle;
+          model.pending.push_back(cmd_current);
+        end
+        cmd_beat++;
+        if (cmd_beat == cmd_current.beats.size()) cmd_busy = 0;
+      end
+
+      if (!m_cpl_tready) last_cpl_stall = cycle;
+      if (m_cpl_tvalid && m_cpl_tready) begin
+        if (cycle - last_cpl_stall < 4) cover_cpl_stalled++;
+        if (cpl_partial.beats.size() == 0) begin
+          cpl_partial.cycle = cycle;
+          check_cpl_header(m_cpl_tdata);
+        end
+        cpl_partial.beats.push_back(m_cpl_tdata);
+        if (m_cpl_tlast != (cpl_partial.beats.size() == cpl_beats_expected))
+          fail($sformatf("completion tlast on beat %0d, expected on beat %0d",
+                         cpl_partial.beats.size(), cpl_beats_expected));
+        if (m_cpl_tlast) begin
+          cpl_log.push_back(cpl_partial);
+          cpl_partial.beats.delete();
+          completions++;
+        end
+      end
+
+      // Acceptance in every 16-cycle window of saturating offered load
+      if (measure_accept && s_search_valid && cycle - last_result_stall > 2 * RESULT_FIFO_DEPTH)
+      begin
+        accept_history = {accept_history[14:0], s_search_ready};
+        offered_run++;
+        if (offered_run >= MAINT_PERIOD) begin
+          accept_windows++;
+          if ($countones(accept_history) < accept_window_min)
+            accept_window_min = $countones(accept_history);
+        end
+      end else begin
+        offered_run = 0;
+      end
+    end
+  end
+
+  // Watchdogs
+
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+    if (rst_n && expected.size() > 0 && cycle - expected[0].accept_cycle > 20_000) begin
+      $display("TEST FAILED: search accepted at %0d never answered", expected[0].accept_cycle);
+      $fatal(1);
+    end
+    if (rst_n && model.pending.size() > 0 && cycle - model.pending[0].sent_cycle > 400_000) begin
+      $display("TEST FAILED: command tag %0h sent at %0d never completed", model.pending[0].tag,
+               model.pending[0].sent_cycle);
+      $fatal(1);
+    end
+  end
+
+  // AXI4-Lite master
+
+  bit axil_lock = 0;
+
+  task automatic write32(input logic [11:0] addr, input logic [31:0] data, output logic [1:0] resp,
+                         input logic [3:0] strb = 4'hf);
+    int waited;
+    bit address_done;
+    bit data_done;
+    wait (!axil_lock);
+    axil_lock = 1;
+    @(negedge clk);
+    s_axil_awvalid <= 1;
+    s_axil_awaddr <= addr;
+    s_axil_wvalid <= 1;
+    s_axil_wdata <= data;
+    s_axil_wstrb <= strb;
+    s_axil_bready <= 1;
+    waited = 0;
+    address_done = 0;
+    data_done = 0;
+    do begin
+      @(posedge clk);
+      if (!address_done && s_axil_awready) begin
+        s_axil_awvalid <= 0;
+        address_done = 1;
+      end
+      if (!data_done && s_axil_wready) begin
+        s_axil_wvalid <= 0;
+        data_done = 1;
+      end
+      if (++waited > 2000) $fatal(1, "TEST FAILED: s_axil write address/data stuck");
+    end while (!address_done || !data_done);
+    while (!s_axil_bvalid) begin
+      @(posedge clk);
+      if (++waited > 2000) $fatal(1, "TEST FAILED: s_axil write response stuck");
+    end
+    resp = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready <= 0;
+    axil_lock = 0;
+  endtask
+
+  task automatic read32(input logic [11:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    int waited;
+    wait (!axil_lock);
+    axil_lock = 1;
+    @(negedge clk);
+    s_axil_arvalid <= 1;
+    s_axil_araddr <= addr;
+    s_axil_rready <= 1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      if (++waited > 2000) $fatal(1, "TEST FAILED: s_axil read address stuck");
+    end while (!s_axil_arready);
+    s_axil_arvalid <= 0;
+    while (!s_axil_rvalid) begin
+      @(posedge clk);
+      if (++waited > 2000) $fatal(1, "TEST FAILED: s_axil read data stuck");
+    end
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready <= 0;
+    axil_lock = 0;
+  endtask
+
+  task automatic write_ok(logic [11:0] addr, logic [31:0] data);
+    logic [1:0] resp;
+    write32(addr, data, resp);
+    if (resp != 2'b00) fail($sformatf("write %03h = %08h answered %0d", addr, data, resp));
+  endtask
+
+  task automatic read_ok(logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    read32(addr, data, resp);
+    if (resp != 2'b00) fail($sformatf("read %03h answered %0d", addr, resp));
+  endtask
+
+  task automatic read_counter(int n, output int value);
+    logic [31:0] data;
+    read_ok(REG_CNT_BASE + 12'(4 * n), data);
+    value = int'(data);
+  endtask
+
+  // Software sequences
+
+  task automatic start();
+    rst_n <= 0;
+    repeat (10) @(negedge clk);
+    rst_n <= 1;
+    wait_init();
+  endtask
+
+  int bank_owner[NUM_BANKS];
+
+  initial foreach (bank_owner[b]) bank_owner[b] = -1;
+
+  task automatic wait_init();
+    logic [31:0] status;
+    int tries;
+    tries = 0;
+    do begin
+      repeat (64) @(posedge clk);
+      read_ok(REG_STATUS, status);
+      if (++tries > 4000) $fatal(1, "TEST FAILED: init sweep never ended");
+    end while (!status[STATUS_INIT_DONE]);
+  endtask
+
+  task automatic wait_enabled(bit value);
+    logic [31:0] status;
+    int tries;
+    tries = 0;
+    do begin
+      repeat (16) @(posedge clk);
+      read_ok(REG_STATUS, status);
+      if (++tries > 20000) $fatal(1, "TEST FAILED: STATUS.enabled never reached %0d", value);
+      if (value && status[STATUS_CONFIG_ERROR]) begin
+        fail($sformatf("enable check failed, STATUS %08h", status));
+        return;
+      end
+    end while (status[STATUS_ENABLED] != value || (value && status[STATUS_SWEEPING]));
+  endtask
+
+  // Write the model's class plan and bank owners, then enable
+  task automatic configure();
+    logic [31:0] value;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      value = '0;
+      if (model.classes[c].enabled)
+        value = {1'b1, 7'b0, 8'(model.classes[c].p), 8'(model.classes[c].max_len),
+                 8'(model.classes[c].min_len)};
+      write_ok(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c), value);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      value = (bank_owner[b] >= 0) ? {1'b1, 28'b0, 3'(bank_owner[b])} : 32'b0;
+      write_ok(REG_OWNER_BASE + 12'(4 * b), value);
+    end
+    enable(1);
+  endtask
+
+  // Enable after a layout write clears the banks and the overflow store
+  task automatic enable(bit layout_changed);
+    model.en_state = 2;
+    write_ok(REG_CTRL, 1);
+    wait_enabled(1);
+    if (layout_changed) model.clear_banks();
+    model.en_state = 1;
+  endtask
+
+  task automatic disable_engine();
+    model.en_state = 2;
+    write_ok(REG_CTRL, 0);
+    wait_enabled(0);
+    model.en_state = 0;
+  endtask
+
+  task automatic own(int first, int count, int c);
+    for (int b = first; b < first + count; b++) bank_owner[b] = c;
+  endtask
+
+  task automatic wait_cmds();
+    int start;
+    start = cycle;
+    while (cmd_queue.size() > 0 || cmd_busy || model.pending.size() > 0 ||
+           cpl_partial.beats.size() > 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_results();
+    while (s_search_valid || expected.size() > 0 || search_queue.size() > 0) @(posedge clk);
+  endtask
+
+  task automatic quiesce();
+    int rate;
+    rate = search_rate;
+    search_rate = 0;
+    wait_cmds();
+    wait_results();
+    search_rate = rate;
+  endtask
+
+  task automatic insert(bit family, int vrf, int len, addr_t addr, int nh);
+    send(wtn_tb_pkg::route_cmd(OP_INSERT, family, vrf, len, addr, nh, next_tag()));
+  endtask
+
+  task automatic delete_route(bit family, int vrf, int len, addr_t addr);
+    send(wtn_tb_pkg::route_cmd(OP_DELETE, family, vrf, len, addr, 0, next_tag()));
+  endtask
+
+  task automatic modify(bit family, int vrf, int len, addr_t addr, int nh);
+    send(wtn_tb_pkg::route_cmd(OP_MODIFY, family, vrf, len, addr, nh, next_tag()));
+  endtask
+
+  task automatic search_now(bit family, int vrf, addr_t addr);
+    search_t search;
+    search.family = family;
+    search.vrf = vrf;
+    search.addr = addr;
+    search_queue.push_back(search);
+  endtask
+
+  // Last completion in the log, waited for
+  task automatic last_cpl(output cpl_t cpl);
+    wait_cmds();
+    cpl = cpl_log[$];
+  endtask
+
+  // Random route of a length drawn from a mix
+  function automatic cmd_t random_insert(bit family, wtn_tb_pkg::length_mix mix, int vrf_max);
+    int len;
+    len = mix.pick();
+    return wtn_tb_pkg::route_cmd(OP_INSERT, family, $urandom_range(vrf_max), len,
+                                 random_addr(family), $urandom, next_tag());
+  endfunction
+
+  // One churn operation on the committed table: insert, delete or modify
+  task automatic churn_op(wtn_tb_pkg::length_mix mix4, wtn_tb_pkg::length_mix mix6, int vrf_max,
+                          int insert_pct, int delete_pct);
+    int draw;
+    key_t key;
+    draw = $urandom_range(99);
+    if (draw < insert_pct || model.route_list.size() == 0) begin
+      bit family;
+      family = $urandom_range(99) < search_v6_pct;
+      send(random_insert(family, family ? mix6 : mix4, vrf_max));
+      return;
+    end
+    key = model.random_route();
+    if (draw < insert_pct + delete_pct && key_len(key) != 0)
+      delete_route(key_family(key), key_vrf(key), key_len(key), key_addr(key));
+    else modify(key_family(key), key_vrf(key), key_len(key), key_addr(key), $urandom);
+  endtask
+
+  // Reset in mid-traffic; the model forgets everything but the class plan
+  task automatic reset_dut(int length);
+    @(negedge clk);
+    rst_n <= 0;
+    repeat (length) @(negedge clk);
+    cmd_queue.delete();
+    search_queue.delete();
+    expected.delete();
+    cpl_partial.beats.delete();
+    model.reset();
+    rst_n <= 1;
+  endtask
+
+  // Backdoor
+
+  event bd_go;
+  int bd_bank;
+  int bd_set;
+  bit bd_write;
+  bit [ROW_BITS-1:0] bd_row;
+  bit [DEF_BITS-1:0] bd_def;
+  bit bd_bulk = 0;
+  bit [ROW_BITS-1:0] bd_copy[SETS];
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_backdoor
+    always @(bd_go) begin
+      if (bd_bank == b && bd_bulk) begin
+        for (int set = 0; set < SETS; set++) bd_copy[set] = `WTN_BANK_MEM(b)[set];
+      end else if (bd_bank == b) begin
+        if (bd_write) `WTN_BANK_MEM(b)[bd_set] = bd_row;
+        bd_row = `WTN_BANK_MEM(b)[bd_set];
+      end
+    end
+  end
+
+  always @(bd_go) begin
+    if (bd_bank == NUM_BANKS) begin
+      if (bd_write) `WTN_DEF_V4_MEM[bd_set] = bd_def;
+      bd_def = `WTN_DEF_V4_MEM[bd_set];
+    end
+    if (bd_bank == NUM_BANKS + 1) begin
+      if (bd_write) `WTN_DEF_V6_MEM[bd_set] = bd_def;
+      bd_def = `WTN_DEF_V6_MEM[bd_set];
+    end
+  end
+
+  task automatic bd_read_row(int bank, int set, output bit [ROW_BITS-1:0] row);
+    bd_bank = bank;
+    bd_set = set;
+    bd_write = 0;
+    ->bd_go;
+    #0;
+    row = bd_row;
+  endtask
+
+  // Whole bank into bd_copy; one wakeup per bank keeps the #0 count low
+  task automatic bd_read_bank(int bank);
+    bd_bank = bank;
+    bd_bulk = 1;
+    bd_write = 0;
+    ->bd_go;
+    #0;
+    bd_bulk = 0;
+  endtask
+
+  task automatic bd_write_row(int bank, int set, bit [ROW_BITS-1:0] row);
+    bd_bank = bank;
+    bd_set = set;
+    bd_write = 1;
+    bd_row = row;
+    ->bd_go;
+    #0;
+    bd_write = 0;
+  endtask
+
+  task automatic bd_read_def(bit family, int vrf, output bit [DEF_BITS-1:0] entry);
+    bd_bank = NUM_BANKS + family;
+    bd_set = vrf;
+    bd_write = 0;
+    ->bd_go;
+    #0;
+    entry = bd_def;
+  endtask
+
+  task automatic bd_write_def(bit family, int vrf, bit [DEF_BITS-1:0] entry);
+    bd_bank = NUM_BANKS + family;
+    bd_set = vrf;
+    bd_write = 1;
+    bd_def = entry;
+    ->bd_go;
+    #0;
+    bd_write = 0;
+  endtask
+
+  function automatic int class_b(int c);
+    return (model.classes[c].min_len > model.classes[c].p) ? model.classes[c].min_len :
+        model.classes[c].p;
+  endfunction
+
+  function automatic int class_kind(int c);
+    if (c < FAMILY_CLASSES) return KIND_V4;
+    return (model.classes[c].max_len <= V6_HALF) ? KIND_V6S : KIND_V6L;
+  endfunction
+
+  // Valid slots in the banks a class owns
+  task automatic count_class_slots(int c, output int count);
+    bit [ROW_BITS-1:0] row;
+    count = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_owner[b] != c) continue;
+      bd_read_bank(b);
+      for (int set = 0; set < SETS; set++) begin
+        row = bd_copy[set];
+        for (int w = 0; w < WAYS; w++) count += row[w*SLOT_BITS+SLOT_VALID_BIT];
+      end
+    end
+  endtask
+
+  // Every copy of a route found by a scan of its class's banks
+  task automatic find_route(key_t key, output place_t places[$]);
+    bit [ROW_BITS-1:0] row;
+    int c, kind, ways;
+    places.delete();
+    c = model.class_of(key_family(key), key_len(key));
+    if (c < 0) return;
+    kind = class_kind(c);
+    ways = wtn_tb_pkg::kind_ways(kind);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bank_owner[b] != c) continue;
+      bd_read_bank(b);
+      for (int set = 0; set < SETS; set++) begin
+        row = bd_copy[set];
+        for (int w = 0; w + ways <= WAYS; w += ways) begin
+          bit [4*SLOT_PAYLOAD_BITS-1:0] payload;
+          wtn_tb_pkg::entry_t entry;
+          addr_t prefix;
+          int stored;
+          if (!row[w*SLOT_BITS+SLOT_VALID_BIT]) continue;
+          if (row[w*SLOT_BITS+SLOT_TYPE_LSB+:3] != ((kind == KIND_V4) ? TYPE_V4 :
+              (kind == KIND_V6S) ? TYPE_V6S_0 : TYPE_V6L_0))
+            continue;
+          payload = '0;
+          for (int i = 0; i < ways; i++)
+            payload[(ways-1-i)*SLOT_PAYLOAD_BITS+:SLOT_PAYLOAD_BITS] =
+                row[(w+i)*SLOT_BITS+:SLOT_PAYLOAD_BITS];
+          entry = wtn_tb_pkg::parse_entry(kind, payload);
+          if (entry.vrf != key_vrf(key) || entry.len != key_len(key)) continue;
+          prefix = wtn_tb_pkg::entry_prefix(entry, model.classes[c].p, class_b(c), b, set);
+          stored = (entry.len > model.classes[c].p) ? entry.len : model.classes[c].p;
+          if ((prefix & prefix_mask(key_len(key))) != key_addr(key)) continue;
+          places.push_back('{b, set, w, make_key(key_family(key), entry.vrf, stored, prefix)});
+        end
+      end
+    end
+  endtask
+
+  // Where the copies of a route sit, printed after a mismatch
+  task automatic show_places(bit family, int vrf, addr_t addr, int len);
+    fork
+      begin
+        place_t places[$];
+        key_t key;
+        key = make_key(family, vrf, len, addr);
+        find_route(key, places);
+        $display("  %s: class %0d, %0d copies found by the backdoor", key_str(key),
+                 model.class_of(family, len), places.size());
+        foreach (places[i])
+          $display("    bank %0d set %0d way %0d block %s", places[i].bank, places[i].set,
+                   places[i].way, key_str(places[i].block));
+      end
+    join_none
+  endtask
+
+  // Final summary
+
+  task automatic finish();
+    search_rate = 0;
+    quiesce();
+    repeat (50) @(posedge clk);
+    if (expected.size() != 0) fail($sformatf("%0d results never arrived", expected.size()));
+    if (cpl_partial.beats.size() != 0) fail("completion packet left open");
+    $display("searches %0d, results checked %0d (hits %0d, flagged %0d), completions %0d",
+             searches_accepted, results_checked, hits_seen, errors_seen, completions);
+    $display("completion status OK %0d EXISTS %0d NOT_FOUND %0d FULL %0d BAD_COMMAND %0d DISABLED %0d",
+             status_count[0], status_count[1], status_count[2], status_count[3], status_count[4],
+             status_count[5]);
+    $display("cover: v4 route %0d default %0d miss %0d, v6 route %0d default %0d miss %0d",
+             cover_result[0][0], cover_result[0][1], cover_result[0][2], cover_result[1][0],
+             cover_result[1][1], cover_result[1][2]);
+    $display("cover: searches with a command in flight %0d, stalled results %0d, stalled completions %0d",
+             cover_inflight, cover_result_stalled, cover_cpl_stalled);
+    if (latency_samples > 0)
+      $display("latency %0d to %0d cycles over %0d results", latency_min, latency_max,
+               latency_samples);
+    if (failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", failures);
+    $finish;
+  endtask
+
+endmodule

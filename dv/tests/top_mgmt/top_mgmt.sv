@@ -1,0 +1,280 @@
+// Registers, counters, occupancy, enable rules and the default window
+module top_mgmt;
+  import wtn_tb_pkg::*;
+
+
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam logic [1:0] DECERR = 2'b11;
+
+  task automatic expect_read(logic [11:0] addr, logic [31:0] value, logic [31:0] mask = '1);
+    logic [31:0] data;
+    tb_top_tests.h.read_ok(addr, data);
+    if ((data & mask) != (value & mask))
+      tb_top_tests.h.fail($sformatf("register %03h reads %08h, expected %08h (mask %08h)", addr, data, value,
+                       mask));
+  endtask
+
+  task automatic expect_write(logic [11:0] addr, logic [31:0] data, logic [1:0] resp,
+                              logic [3:0] strb = 4'hf);
+    logic [1:0] seen;
+    tb_top_tests.h.write32(addr, data, seen, strb);
+    if (seen != resp) tb_top_tests.h.fail($sformatf("write %03h answered %0d, expected %0d", addr, seen, resp));
+  endtask
+
+  task automatic expect_read_resp(logic [11:0] addr, logic [1:0] resp);
+    logic [31:0] data;
+    logic [1:0] seen;
+    tb_top_tests.h.read32(addr, data, seen);
+    if (seen != resp) tb_top_tests.h.fail($sformatf("read %03h answered %0d, expected %0d", addr, seen, resp));
+  endtask
+
+  function automatic logic [31:0] class_word(int c);
+    return {1'b1, 7'b0, 8'(tb_top_tests.h.model.classes[c].p), 8'(tb_top_tests.h.model.classes[c].max_len),
+            8'(tb_top_tests.h.model.classes[c].min_len)};
+  endfunction
+
+  // Every class occupancy register against a backdoor count
+  task automatic check_occupancy();
+    logic [31:0] occupancy;
+    int counted;
+    tb_top_tests.h.quiesce();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      tb_top_tests.h.count_class_slots(c, counted);
+      tb_top_tests.h.read_ok(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + 4), occupancy);
+      if (occupancy != counted)
+        tb_top_tests.h.fail($sformatf("CLASS_OCC %0d = %0d, backdoor counts %0d", c, occupancy, counted));
+      if (tb_top_tests.h.model.classes[c].enabled)
+        $display("[%0d] class %0d: CLASS_OCC %0d, backdoor %0d, model at most %0d", tb_top_tests.h.cycle, c,
+                 occupancy, counted, tb_top_tests.h.model.class_slots[c]);
+    end
+  endtask
+
+  task automatic reset_values();
+    expect_read(REG_ID, ID_VALUE);
+    expect_read(REG_CTRL, 0);
+    expect_read(REG_STATUS, 32'h3, 32'hff1f);
+    expect_read(REG_PARAM0, {8'(VRF_BITS), 8'(WAYS), 8'(SET_BITS), 8'(NUM_BANKS)});
+    expect_read(REG_PARAM1, {8'(RESULT_LATENCY), 8'(NH_BITS), 16'(OVF_DEPTH)});
+    expect_read(REG_IRQ_STATUS, 0);
+    expect_read(REG_IRQ_ENABLE, 0);
+    expect_read(REG_SCRUB_RATE, SCRUB_RATE_RESET);
+    expect_read(REG_FAULT_STAT, 0);
+    expect_read(REG_FAULT_HEAD, 0);
+    expect_read(REG_DEF_ADDR, 0);
+    expect_read(REG_DEF_DATA, 0);
+    expect_read(REG_DEF_STATUS, 0);
+    expect_read(REG_OVF_COUNT, 0);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      expect_read(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c), 0);
+      expect_read(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + 4), 0);
+    end
+    for (int b = 0; b < NUM_BANKS; b++) expect_read(REG_OWNER_BASE + 12'(4 * b), 0);
+    for (int n = 0; n < NUM_COUNTERS; n++) expect_read(REG_CNT_BASE + 12'(4 * n), 0);
+    if (tb_top_tests.h.irq) tb_top_tests.h.fail("irq high after reset");
+  endtask
+
+  task automatic access_rules();
+    logic [11:0] unmapped[10] = '{12'h02C, 12'h048, 12'h0FC, 12'h108, 12'h10C, 12'h180, 12'h2FC,
+                                  12'h3FC, 12'h400, 12'hFFC};
+    foreach (unmapped[i]) begin
+      expect_read_resp(unmapped[i], DECERR);
+      expect_write(unmapped[i], 32'h1, DECERR);
+    end
+    expect_write(REG_ID, 32'h0, SLVERR);
+    expect_write(REG_STATUS, 32'h0, SLVERR);
+    expect_write(REG_CNT_BASE, 32'h0, SLVERR);
+    expect_write(REG_SCRUB_RATE, 32'd512, SLVERR, 4'b0111);
+    expect_read(REG_SCRUB_RATE, SCRUB_RATE_RESET);
+    expect_write(REG_SCRUB_RATE, 32'd128, OKAY);
+    expect_read(REG_SCRUB_RATE, 128);
+    expect_write(REG_SCRUB_RATE, SCRUB_RATE_RESET, OKAY);
+    expect_write(REG_IRQ_ENABLE, 32'h7, OKAY);
+    expect_read(REG_IRQ_ENABLE, 32'h7);
+    if (tb_top_tests.h.irq) tb_top_tests.h.fail("irq high with nothing pending");
+  endtask
+
+  task automatic enable_check();
+    logic [31:0] status;
+
+    // Overlapping IPv4 classes
+    expect_write(REG_CLASS_BASE, {1'b1, 7'b0, 8'd16, 8'd24, 8'd16}, OKAY);
+    expect_write(REG_CLASS_BASE + 16, {1'b1, 7'b0, 8'd24, 8'd32, 8'd24}, OKAY);
+    expect_write(REG_OWNER_BASE, {1'b1, 28'b0, 3'd0}, OKAY);
+    expect_write(REG_OWNER_BASE + 4, {1'b1, 28'b0, 3'd1}, OKAY);
+    expect_write(REG_CTRL, 1, OKAY);
+    repeat (SETS + 200) @(posedge tb_top_tests.h.clk);
+    tb_top_tests.h.read_ok(REG_STATUS, status);
+    if (!status[2] || status[4]) tb_top_tests.h.fail($sformatf("overlap accepted, STATUS %08h", status));
+
+    // A bank owned by a disabled class
+    expect_write(REG_CTRL, 0, OKAY);
+    expect_write(REG_CLASS_BASE + 16, 0, OKAY);
+    expect_write(REG_CTRL, 1, OKAY);
+    repeat (SETS + 200) @(posedge tb_top_tests.h.clk);
+    tb_top_tests.h.read_ok(REG_STATUS, status);
+    if (!status[2] || status[4]) tb_top_tests.h.fail($sformatf("bank of a disabled class accepted, STATUS %08h", status));
+    expect_write(REG_CTRL, 0, OKAY);
+    expect_write(REG_OWNER_BASE + 4, 0, OKAY);
+
+    // One IPv4 bank is below the density minimum: accepted with a warning
+    expect_write(REG_CTRL, 1, OKAY);
+    tb_top_tests.h.model.en_state = 2;
+    tb_top_tests.h.wait_enabled(1);
+    tb_top_tests.h.model.en_state = 1;
+    tb_top_tests.h.read_ok(REG_STATUS, status);
+    if (status[2] || !status[4] || status[8] != 1'b1)
+      tb_top_tests.h.fail($sformatf("single-bank class: STATUS %08h, expected enabled with density_warn[0]",
+                       status));
+    expect_write(REG_CLASS_BASE, 0, SLVERR);
+    expect_write(REG_OWNER_BASE + 8, {1'b1, 28'b0, 3'd0}, SLVERR);
+    expect_read(REG_CLASS_BASE, {1'b1, 7'b0, 8'd16, 8'd24, 8'd16});
+    expect_read(REG_OWNER_BASE + 8, 0);
+    tb_top_tests.h.disable_engine();
+  endtask
+
+  task automatic counters();
+    int value;
+    int searches, hits, results;
+    int status_base[NUM_STATUS];
+    tb_top_tests.h.search_rate = 0;
+    tb_top_tests.h.quiesce();
+    tb_top_tests.h.write_ok(REG_CNT_CLEAR, 1);
+    searches = tb_top_tests.h.searches_accepted;
+    hits = tb_top_tests.h.hits_seen;
+    results = tb_top_tests.h.results_checked;
+    foreach (status_base[s]) status_base[s] = tb_top_tests.h.status_count[s];
+    tb_top_tests.h.search_rate = 70;
+    for (int i = 0; i < 200; i++) begin
+      tb_top_tests.h.insert(0, $urandom_range(3), 24, random_addr(0), $urandom);
+      if (i % 5 == 0) tb_top_tests.h.delete_route(0, 0, 25, random_addr(0));
+      if (tb_top_tests.h.cmd_queue.size() > 4) tb_top_tests.h.wait_cmds();
+    end
+    tb_top_tests.h.quiesce();
+    tb_top_tests.h.read_counter(CNT_SEARCHES, value);
+    if (value != tb_top_tests.h.searches_accepted - searches)
+      tb_top_tests.h.fail($sformatf("SEARCHES %0d, testbench counted %0d", value, tb_top_tests.h.searches_accepted - searches));
+    tb_top_tests.h.read_counter(CNT_HITS, value);
+    if (value != tb_top_tests.h.hits_seen - hits)
+      tb_top_tests.h.fail($sformatf("HITS %0d, testbench counted %0d", value, tb_top_tests.h.hits_seen - hits));
+    tb_top_tests.h.read_counter(CNT_ERR_RESULTS, value);
+    if (value != 0) tb_top_tests.h.fail($sformatf("ERR_RESULTS %0d", value));
+    for (int s = 0; s < NUM_STATUS; s++) begin
+      tb_top_tests.h.read_counter(CNT_CMD_STATUS + s, value);
+      if (value != tb_top_tests.h.status_count[s] - status_base[s])
+        tb_top_tests.h.fail($sformatf("CMD status %0d counter %0d, testbench counted %0d", s, value,
+                         tb_top_tests.h.status_count[s] - status_base[s]));
+    end
+    tb_top_tests.h.read_counter(CNT_MAINT_CMD, value);
+    if (value < 400) tb_top_tests.h.fail($sformatf("MAINT_CMD %0d after 240 commands", value));
+  endtask
+
+  // Clearing enable during a long insert lets it finish
+  task automatic disable_mid_command();
+    logic [31:0] status;
+    cpl_t cpl;
+    tb_top_tests.h.insert(0, 2, 8, random_addr(0), 4321);
+    tb_top_tests.h.insert(0, 2, 24, random_addr(0), 4322);
+    wait (tb_top_tests.h.model.pending.size() > 0);
+    repeat (20) @(posedge tb_top_tests.h.clk);
+    tb_top_tests.h.model.en_state = 2;
+    tb_top_tests.h.write_ok(REG_CTRL, 0);
+    tb_top_tests.h.wait_cmds();
+    tb_top_tests.h.wait_enabled(0);
+    tb_top_tests.h.model.en_state = 0;
+    if (tb_top_tests.h.cpl_log[tb_top_tests.h.cpl_log.size()-2].beats[0][59:56] != ST_OK)
+      tb_top_tests.h.fail("insert running at the disable did not complete OK");
+    tb_top_tests.h.read_ok(REG_STATUS, status);
+    if (!status[1]) tb_top_tests.h.fail($sformatf("STATUS.idle low after disable, %08h", status));
+    tb_top_tests.h.insert(0, 2, 24, random_addr(0), 1);
+    tb_top_tests.h.last_cpl(cpl);
+    if (cpl.beats[0][59:56] != ST_DISABLED) tb_top_tests.h.fail("command while disabled not DISABLED");
+
+    // Searches while disabled miss
+    tb_top_tests.h.search_rate = 100;
+    tb_top_tests.h.search_hit_pct = 100;
+    repeat (500) @(posedge tb_top_tests.h.clk);
+    tb_top_tests.h.quiesce();
+
+    // Re-enable with the same layout keeps the table
+    tb_top_tests.h.enable(0);
+    tb_top_tests.h.search_rate = 100;
+    repeat (500) @(posedge tb_top_tests.h.clk);
+    tb_top_tests.h.quiesce();
+  endtask
+
+  task automatic default_window();
+    logic [31:0] value;
+    tb_top_tests.h.quiesce();
+    tb_top_tests.h.write_ok(REG_DEF_ADDR, {15'b0, 1'b1, 16'd5});
+    tb_top_tests.h.write_ok(REG_DEF_DATA, {1'b1, 11'b0, 20'(555)});
+    tb_top_tests.h.write_ok(REG_DEF_CMD, 2);
+    do tb_top_tests.h.read_ok(REG_DEF_STATUS, value); while (value[0]);
+    tb_top_tests.h.model.add(make_key(1, 5, 0, '0), 555 & ((1 << NH_BITS) - 1));
+    tb_top_tests.h.write_ok(REG_DEF_DATA, 0);
+    tb_top_tests.h.write_ok(REG_DEF_CMD, 1);
+    do tb_top_tests.h.read_ok(REG_DEF_STATUS, value); while (value[0]);
+    expect_read(REG_DEF_DATA, {1'b1, 11'b0, 20'(555)}, {1'b1, 11'b0, 20'((1 << NH_BITS) - 1)});
+    expect_read(REG_DEF_STATUS, 0, 32'h7);
+    for (int i = 0; i < 20; i++) tb_top_tests.h.search_now(1, 5, random_addr(1));
+    tb_top_tests.h.wait_results();
+    expect_write(REG_DEF_CMD, 3, SLVERR);
+    tb_top_tests.h.write_ok(REG_DEF_ADDR, {15'b0, 1'b0, 16'(VRFS)});
+    expect_write(REG_DEF_CMD, 1, SLVERR);
+    tb_top_tests.h.write_ok(REG_DEF_ADDR, {15'b0, 1'b0, 16'd5});
+    tb_top_tests.h.write_ok(REG_DEF_CMD, 1);
+    do tb_top_tests.h.read_ok(REG_DEF_STATUS, value); while (value[0]);
+    expect_read(REG_DEF_DATA, 0, 32'h8000_0000);
+  endtask
+
+  initial if ($test$plusargs("top_mgmt")) begin
+    logic [31:0] status;
+    tb_top_tests.h.max_cycles = 1_500_000;
+    tb_top_tests.h.start();
+    reset_values();
+    access_rules();
+    enable_check();
+
+    // Working layout, changed from the one above, so the enable clears
+    for (int c = 0; c < NUM_CLASSES; c++) tb_top_tests.h.model.classes[c].enabled = 0;
+    tb_top_tests.h.model.set_class(0, 8, 15, 15, 3);
+    tb_top_tests.h.model.set_class(1, 16, 24, 16, 3);
+    tb_top_tests.h.model.set_class(2, 25, 32, 25, 2);
+    tb_top_tests.h.model.set_class(4, 24, 64, 32, 3);
+    tb_top_tests.h.model.set_class(5, 65, 128, 65, 4);
+    tb_top_tests.h.own(0, 3, 0);
+    tb_top_tests.h.own(3, 3, 1);
+    tb_top_tests.h.own(6, 2, 2);
+    tb_top_tests.h.own(8, 3, 4);
+    tb_top_tests.h.own(11, 4, 5);
+    tb_top_tests.h.configure();
+    tb_top_tests.h.read_ok(REG_STATUS, status);
+    if (status[15:8] != 0) tb_top_tests.h.fail($sformatf("density_warn %02h on a layout meeting the minimums", status[15:8]));
+
+    tb_top_tests.h.search_rate = 40;
+    tb_top_tests.h.search_vrf_max = 3;
+    for (int i = 0; i < 300; i++) begin
+      tb_top_tests.h.insert(0, $urandom_range(3), $urandom_range(8, 32), random_addr(0), $urandom);
+      if (i % 3 == 0) tb_top_tests.h.insert(1, $urandom_range(3), $urandom_range(24, 128), random_addr(1), $urandom);
+      if (tb_top_tests.h.cmd_queue.size() > 8) tb_top_tests.h.wait_cmds();
+    end
+    check_occupancy();
+    counters();
+    check_occupancy();
+    default_window();
+    disable_mid_command();
+    check_occupancy();
+
+    // A layout change clears the table and the occupancy
+    tb_top_tests.h.disable_engine();
+    tb_top_tests.h.model.set_class(2, 25, 32, 25, 3);
+    tb_top_tests.h.own(15, 1, 2);
+    tb_top_tests.h.configure();
+    check_occupancy();
+    expect_read(REG_OVF_COUNT, 0);
+    tb_top_tests.h.search_rate = 100;
+    tb_top_tests.h.search_hit_pct = 50;
+    repeat (1000) @(posedge tb_top_tests.h.clk);
+    tb_top_tests.h.finish();
+  end
+endmodule
