@@ -14,22 +14,22 @@ DR1       0.0.0.0/0 then ::/0 in VRF 5: a single default per VRF   high     one 
           refuses or overwrites one, and an IPv6 search returns             with its own SECDED check bits, decoded in    defaults), top_ecc
           the IPv4 next hop. An unprotected default returns a               the search path                               (default flips)
           wrong next hop after a bit flip.
-DR2       Flips in bank 5 sets 100 and 200. With one pending-repair high     per-bank repair queues of REPAIR_DEPTH rows   unit_ecc, top_ecc
+DR2       Flips in bank 5 sets 100 and 200. With one pending-repair high     per-bank repair queues of REPAIR_DEPTH rows   ecc, top_ecc
           entry per bank the second report is dropped and waits             without duplicates; drops counted; the
           for the scrubber.                                                 4,096-cycle bound holds while a queue has room
-DR3       A double-bit error in a hot row is re-reported by every  high     known-poison list: reports on listed slots    unit_ecc
+DR3       A double-bit error in a hot row is re-reported by every  high     known-poison list: reports on listed slots    ecc
           search; repair outranks commands, which then starve.              are ignored; write-slot clears a slot
-DR4       Enable cleared during a long insert, a bank moved to     high     disable takes effect after the running        unit_csr, top_mgmt
+DR4       Enable cleared during a long insert, a bank moved to     high     disable takes effect after the running        csr, top_mgmt
           another class, the old entries left in place.                     command; class writes only while disabled
                                                                             and idle; enable after a change clears the
                                                                             banks and the overflow store
-DR5       A four-way class on two banks, an IPv4 class on one,     high     per-width minimum banks and fixed-tag bits;   unit_csr (status
+DR5       A four-way class on two banks, an IPv4 class on one,     high     per-width minimum banks and fixed-tag bits;   csr (status
           or an empty fixed tag fills far below 85%.                        a per-class density warning bit               bits); dense-fill test
                                                                                                                           not written yet
-DR6       An expansion failing on a late copy after a search        medium   superseded by R4: copies stay hidden behind   unit_engines; top test
+DR6       An expansion failing on a late copy after a search        medium   superseded by R4: copies stay hidden behind   engines; top test
           matched an early one; removing copies before the                  the pending register until all are placed     not written yet
           overflow write makes the route vanish.
-DR7       Commands keep s_cmd full and the scrubber never gets a   medium   scrub timer ranks above commands; churn is    unit_ecc (scrub rate)
+DR7       Commands keep s_cmd full and the scrubber never gets a   medium   scrub timer ranks above commands; churn is    ecc (scrub rate)
           slot.                                                             measured with the scrubber at its reset rate
 DR8       make pnr at two banks of 512 sets keeps the 128-entry    medium   the pnr configuration also reduces            make pnr, not run yet
           overflow store, past 40,000 cells.                                OVF_DEPTH; the README states the sizes
@@ -40,16 +40,16 @@ R1        VRF 7's default row shares check bits between families.  high     sepa
 R2        After disable and a class change, searches accepted      high     searches accepted while disabled return a     top_mgmt
           while disabled hit old entries under the new layout.              miss and read no bank; STATUS.idle waits for
                                                                             searches in the pipeline
-R3        A full known-poison list lets one hot uncorrectable row  high     list depth 16; while it or the fault queue    unit_ecc
+R3        A full known-poison list lets one hot uncorrectable row  high     list depth 16; while it or the fault queue    ecc
           take every forced slot and block write-slot too.                  is full, reports with only uncorrectable
                                                                             errors are ignored
-R4        A /14 needing two copies is refused FULL at 0% class     high     pending register hides the copies until all   unit_engines
+R4        A /14 needing two copies is refused FULL at 0% class     high     pending register hides the copies until all   engines
           occupancy because the overflow store is full and the              are placed; a failed insert removes them
           plan reserved an overflow entry first.                            unseen; no reservation
-R5        Twelve rotations for sixteen banks: banks 0 and 12       high     banks SET_BITS and up bit-reverse the fold    unit_key (distinct
+R5        Twelve rotations for sixteen banks: banks 0 and 12       high     banks SET_BITS and up bit-reverse the fold    key (distinct
           share a hash, and a class on them fills near 50%.                 before rotating; 16 distinct functions;       functions)
                                                                             elaboration check NUM_BANKS <= 2*SET_BITS
-R6        A double-bit error found while the fault queue is full   medium   a slot enters the poison list only once the   unit_ecc
+R6        A double-bit error found while the fault queue is full   medium   a slot enters the poison list only once the   ecc
           goes on the poison list unreported and is never                   fault queue has taken it; while the queue is
           reported again.                                                   full such reports are ignored and counted
 ========= ======================================================= ======== ============================================= ======================

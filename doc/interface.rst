@@ -459,8 +459,9 @@ n   Counter        Counts
 14  REPAIRS        rows rewritten by repair
 === ============== ==================================================
 
-Counters and occupancy registers read the value of the cycle in which the read
-is answered. Whether a count of the same cycle is included is free.
+Counters and occupancy registers return the value of one cycle between the
+read's address handshake and its data beat. Which of those cycles is free, so a
+count made during the read may or may not be included.
 
 Reset and initialization
 ------------------------
@@ -522,7 +523,7 @@ s_axil default write and /0 command both use maintenance cycles; the order is fr
                                    and each is applied whole
 two s_axil default accesses        the second is refused (SLVERR) while the first
                                    is busy
-counter read while it moves        the read returns the value of one cycle
+counter read while it moves        the read returns the value of one cycle of the read
 class write while enabled or busy  refused with SLVERR
 CTRL.enable cleared mid-command    the command completes normally, later ones
                                    complete DISABLED

@@ -215,7 +215,6 @@ module wtn_slot_pipe #(
   reg [SEARCH_TAG_BITS-1:0] s6_tag;
   reg s6_force_miss;
 
-  reg [LAST_STAGE:8] tail_search;
 
   // Flush and pending registers
   reg flush_active_reg;
@@ -499,19 +498,20 @@ module wtn_slot_pipe #(
     s7_force_miss <= s6_force_miss;
   end
 
-  // Searches in flight, for STATUS.idle. Maintenance slots do not count,
-  // because a scrub read in flight must not refuse a class write.
+  // Searches in flight, for STATUS.idle
+  // Only searches issued while enabled count. Those taken while disabled read
+  // no bank, and a disabled engine under steady traffic must still go idle.
+  // Maintenance slots do not count, so a scrub read never refuses a class write.
+  reg [LAST_STAGE:1] live_search_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      tail_search <= {(LAST_STAGE - 7) {1'b0}};
+      live_search_reg <= {LAST_STAGE{1'b0}};
     end else begin
-      tail_search <= {tail_search[LAST_STAGE-1:8], s7_valid && s7_search};
+      live_search_reg <= {live_search_reg[LAST_STAGE-1:1], issue_search && enabled};
     end
   end
 
-  assign pipe_empty = !((s1_valid && s1_search) || (s2_valid && s2_search) ||
-                        (s3_valid && s3_search) || (s4_valid && s4_search) ||
-                        (s5_valid && s5_search) || (s6_valid && s6_search) ||
-                        (s7_valid && s7_search) || (|tail_search));
+  assign pipe_empty = !(|live_search_reg);
 
 endmodule

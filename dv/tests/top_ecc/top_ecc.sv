@@ -118,8 +118,10 @@ module top_ecc;
     end while (open);
   endtask
 
+  // Drain with the background searches paused, because wait_results cannot
+  // end while they keep s_search_valid high
   task automatic clear_faults();
-    tb_top_tests.h.wait_results();
+    tb_top_tests.h.quiesce();
     faults.delete();
     tb_top_tests.h.flag_blocks.delete();
     tb_top_tests.h.flag_fixed.delete();
@@ -152,7 +154,7 @@ module top_ecc;
     key_t key;
     int corrected;
     logic [31:0] value;
-    tb_top_tests.h.max_cycles = 1_500_000;
+    tb_top_tests.h.max_cycles = 200_000;
     tb_top_tests.h.start();
 
     tb_top_tests.h.model.set_class(0, 16, 24, 24, 2);
@@ -227,7 +229,7 @@ module top_ecc;
       clear_faults();
       tb_top_tests.h.ecc_mode = 0;
       repeat (4) tb_top_tests.h.search_now(0, key_vrf(key), addr_in(key_addr(key), 24, 0));
-      tb_top_tests.h.wait_results();
+      tb_top_tests.h.quiesce();
     end
 
     // Double-bit flip in a default entry; an uncorrectable default counts as absent

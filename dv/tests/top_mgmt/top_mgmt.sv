@@ -150,6 +150,7 @@ module top_mgmt;
       if (i % 5 == 0) tb_top_tests.h.delete_route(0, 0, 25, random_addr(0));
       if (tb_top_tests.h.cmd_queue.size() > 4) tb_top_tests.h.wait_cmds();
     end
+    tb_top_tests.h.search_rate = 0;
     tb_top_tests.h.quiesce();
     tb_top_tests.h.read_counter(CNT_SEARCHES, value);
     if (value != tb_top_tests.h.searches_accepted - searches)
@@ -173,7 +174,9 @@ module top_mgmt;
   task automatic disable_mid_command();
     logic [31:0] status;
     cpl_t cpl;
-    tb_top_tests.h.insert(0, 2, 8, random_addr(0), 4321);
+    addr_t long_addr;
+    do long_addr = random_addr(0); while (tb_top_tests.h.model.present(make_key(0, 2, 8, long_addr)));
+    tb_top_tests.h.insert(0, 2, 8, long_addr, 4321);
     tb_top_tests.h.insert(0, 2, 24, random_addr(0), 4322);
     wait (tb_top_tests.h.model.pending.size() > 0);
     repeat (20) @(posedge tb_top_tests.h.clk);

@@ -856,6 +856,13 @@ module tb_csr;
         ACC_RO: begin
           write_expect(addr, random_value, SLVERR);
           if (addr != REG_STATUS) read_expect(addr, reg_table[index].reset_value);
+          else begin
+            // The other STATUS bits follow the inputs; these two are reset state
+            read_reg(addr, random_value);
+            if (random_value[2] || random_value[4])
+              fail($sformatf("STATUS %08h after reset, config_error and enabled must be 0",
+                             random_value));
+          end
         end
         ACC_RW: begin
           if (addr == REG_CTRL) continue;

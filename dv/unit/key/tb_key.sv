@@ -444,6 +444,10 @@ module tb_key #(
     repeat (3) @(negedge clk);
     if (s3_en !== '0 || s3_we !== '0) fail("enables not cleared by reset");
     rst_n = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      if (s3_en !== '0 || s3_we !== '0) fail("bank enabled after reset with no slot issued");
+    end
 
     run_pipeline();
     run_inverse();

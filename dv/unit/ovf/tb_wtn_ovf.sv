@@ -299,6 +299,12 @@ module tb_wtn_ovf #(
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
+    // No slot was issued, so nothing may hit while the pipeline fills
+    repeat (6) begin
+      @(negedge clk);
+      if (s7_hit || s7_exact_hit) fail("hit with no slot after reset", int'(s7_hit), 0);
+    end
+
     for (int v = 0; v < VECTORS + LATENCY; v++) begin
       expect_t exp;
       @(negedge clk);
@@ -317,6 +323,12 @@ module tb_wtn_ovf #(
         repeat (2) @(negedge clk);
         rst_n = 1'b1;
         if (count != '0) fail("count after reset", int'(count), 0);
+
+        // Slots caught in the pipeline by the reset must not come out
+        repeat (4) begin
+          @(negedge clk);
+          if (s7_hit || s7_exact_hit) fail("hit after a reset in mid-traffic", int'(s7_hit), 0);
+        end
       end
 
       // The second quarter fills the store

@@ -17,15 +17,10 @@ This was seen once, on a build taken while wtn_key and wtn_arb were being
 edited. The next build of the same test on seed 1 passed with every result
 checked, so the case is kept only as a record.
 
-## top_corner: multi-copy insert with the overflow store full completes OK
+## top_corner: multi-copy insert with the overflow store full completes OK (settled)
 
-| | |
-| --- | --- |
-| Layout | IPv4 class [16,24] P=24 on banks 0-1, class [25,32] P=25 on banks 2-3 |
-| Stimulus | VRF 5: 128 IPv4 /12 routes (no class covers /12, so each goes to the overflow store), OVF_COUNT reads 128, then INSERT 9.9.0.0/20 (16 copies in the P=24 class) |
-| Expected by the plan | FULL at once, because a multi-copy route reserves an overflow entry first |
-| Seen | OK |
-
-The interface specification does not state the reservation, and its FULL row
-says only "found no room in its class and the overflow store is full". The
-model therefore accepts OK or FULL here until the specification says which.
+With the overflow store full, INSERT 9.9.0.0/20 in VRF 5 (16 copies in a P=24
+class on empty banks) completes OK. The plan first reserved an overflow entry
+and answered FULL here. The specification now hides the copies behind the
+pending register instead, so FULL means only that the class had no room and
+the overflow store was full, and OK is the right answer.
