@@ -26,8 +26,9 @@ DR4       Enable cleared during a long insert, a bank moved to     high     disa
 DR5       A four-way class on two banks, an IPv4 class on one,     high     per-width minimum banks and fixed-tag bits;   csr (status
           or an empty fixed tag fills far below 85%.                        a per-class density warning bit               bits); dense-fill test
                                                                                                                           not written yet
-DR6       An expansion failing on a late copy after a search        medium   superseded by R4: copies stay hidden behind   engines; top test
-          matched an early one; removing copies before the                  the pending register until all are placed     not written yet
+DR6       An expansion failing on a late copy after a search        medium   superseded by R4: copies stay hidden behind   engines; top_corner
+          matched an early one; removing copies before the                  the pending register until all are placed     (expansion with the
+                                                                                                                          overflow store full)
           overflow write makes the route vanish.
 DR7       Commands keep s_cmd full and the scrubber never gets a   medium   scrub timer ranks above commands; churn is    ecc (scrub rate)
           slot.                                                             measured with the scrubber at its reset rate

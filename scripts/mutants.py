@@ -12,6 +12,7 @@ ROOT = Path.cwd()
 TABLE = ROOT / "mutants/table.tsv"
 CI_UNITS = ROOT / "mutants/ci_units.txt"
 WAIVERS = ROOT / "mutants/waivers.tsv"
+EQUIVALENT = ROOT / "mutants/equivalent.tsv"
 WORK = ROOT / "build/mutants"
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 MAX_WAIVERS = 2
@@ -41,9 +42,12 @@ def read_table():
     return rows
 
 
-def read_waivers():
+EQUIVALENT_IDS = set()
+
+
+def read_waivers(path=WAIVERS):
     waivers = {}
-    for text in data_lines(WAIVERS):
+    for text in data_lines(path):
         fields = text.split("\t")
         if fields[0] == "id":
             continue
@@ -102,6 +106,13 @@ def run_mutant(row):
     if problem:
         return row["id"], "error", problem
     kind, detail = run_test(copy, row["test"])
+    if kind == "pass" and row["id"] in EQUIVALENT_IDS:
+        proof = subprocess.run(
+            [sys.executable, str(ROOT / "scripts/mutant_equiv.py"), str(copy), row["unit"],
+             row["file"]], cwd=ROOT, capture_output=True, text=True)
+        if proof.returncode == 0:
+            return row["id"], "equivalent", proof.stdout.strip()
+        return row["id"], "survived", "equivalence proof failed: " + proof.stdout.strip()
     if kind == "pass":
         return row["id"], "survived", detail
     if kind == "checks":
@@ -112,6 +123,7 @@ def run_mutant(row):
 def main():
     rows = read_table()
     waivers = read_waivers()
+    EQUIVALENT_IDS.update(read_waivers(EQUIVALENT))
     units = set()
     for text in data_lines(CI_UNITS):
         units.update(text.split())
@@ -155,7 +167,7 @@ def main():
 
     # Summary
     print(f"{'id':<6} {'unit':<18} {'kind':<8} {'test':<18} {'outcome':<9} detail")
-    counts = {"killed": 0, "survived": 0, "waived": 0, "error": 0}
+    counts = {"killed": 0, "survived": 0, "equivalent": 0, "waived": 0, "error": 0}
     for row in selected:
         outcome, detail = outcomes[row["id"]]
         if outcome == "survived" and row["id"] in waivers:
@@ -164,7 +176,8 @@ def main():
         print(f"{row['id']:<6} {row['unit']:<18} {row['kind']:<8} {row['test']:<18} "
               f"{outcome:<9} {detail}")
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
-          f"{counts['waived']} waived, {counts['error']} errors "
+          f"{counts['equivalent']} proved equivalent, {counts['waived']} waived, "
+          f"{counts['error']} errors "
           f"of {len(selected)} rows")
     return 0 if counts["survived"] == 0 and counts["error"] == 0 and not broken else 1
 
