@@ -338,6 +338,9 @@ module wtn_tb_top #(
   cmd_t cpl_cmd;
   int cpl_beats_expected = 0;
 
+  // Latency is only defined for a search with no stalled result ahead of it
+  bit drained = 1;
+
   function automatic bit covers(key_t block, bit family, int vrf, addr_t addr);
     return key_family(block) == family && key_vrf(block) == vrf &&
         ((addr ^ key_addr(block)) & prefix_mask(key_len(block))) == 0;
@@ -470,9 +473,6 @@ module wtn_tb_top #(
   endtask
 
   int reset_cycles = 0;
-
-  // Latency is only defined for a search with no stalled result ahead of it
-  bit drained = 1;
 
   // Outputs are registered, so the check starts one edge into reset
   always @(posedge clk) begin
