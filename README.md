@@ -57,7 +57,8 @@ coverage and make pnr.
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
 `make elab`, `make test` and `make mutants`. The tools it expects on the path
-are Verilator 5.052, slang, Yosys with read_slang, and the OpenROAD flow scripts
+are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys (for the mutant
+equivalence proofs), and the OpenROAD flow scripts
 for `make synth`.
 
 The files are laid out as follows: `rtl/` holds the design (`rtl/wtn.f` lists
