@@ -15,7 +15,7 @@ TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
 
 SELECTED_TESTS := $(if $(TESTS_ONLY),$(TESTS_ONLY),$(TESTS))
-TEST_RESULTS   := $(addprefix build/test/,$(addsuffix .result,$(SELECTED_TESTS)))
+TEST_RESULTS   = $(addprefix $(TEST_OUT)/,$(addsuffix .result,$(SELECTED_TESTS)))
 TEST_JOBS      ?= $(NPROC)
 BUILD_JOBS     ?= $(if $(filter 1,$(words $(SELECTED_TESTS))),$(NPROC),4)
 RUN_TIMEOUT    ?= 300
@@ -23,7 +23,12 @@ BUILD_TIMEOUT  ?= 900
 
 TEST_RUN_ID    := $(shell date +%s%N)
 
-export BUILD_JOBS RUN_TIMEOUT BUILD_TIMEOUT TEST_RUN_ID
+# Every build product goes under BUILD_DIR, so several trees of work can share
+# one checkout
+BUILD_DIR      ?= build
+TEST_OUT       := $(BUILD_DIR)/test
+
+export BUILD_JOBS RUN_TIMEOUT BUILD_TIMEOUT TEST_RUN_ID BUILD_DIR TEST_OUT
 
 # Compiler cache shared by every test build, mutant copies included. Most of
 # a build is the Verilator runtime and unchanged modules, so this pays off.
@@ -43,7 +48,7 @@ test:
 	@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) -Otarget $(TEST_RESULTS) || true
 	@scripts/test_summary.sh $(SELECTED_TESTS)
 
-build/test/%.result: FORCE
+$(TEST_OUT)/%.result: FORCE
 	@TEST_TOP='$($*_TOP)' TEST_SRCS='$($*_SRCS)' TEST_FLAGS='$($*_FLAGS)' \
 	  TEST_ARGS='$($*_ARGS)' TEST_BUILD='$($*_BUILD)' scripts/run_test.sh $*
 
@@ -71,6 +76,6 @@ synth:
 	@scripts/synth.sh
 
 clean:
-	rm -rf build
+	rm -rf $(BUILD_DIR)
 
 FORCE:

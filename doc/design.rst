@@ -111,6 +111,11 @@ READ_KEY     reads every bank owned by an enabled class of the family at the set
              store's exact match and free entry
 READ_SETS    reads the masked banks at their sets and both default entries of VRF
              = bank 0's set (scrub); searches never use it
+READ_MOVE    reads a resident entry's rows in every bank of its class: mask names
+             the entry's bank (one bit), sets its set (the bank's own entry),
+             family, vrf and len are the entry's, and addr holds its stored tag
+             left aligned (tag bit 0 at addr[ADDR_BITS-1]); the response carries
+             exact-match flags against that tag and length
 WRITE_ROW    writes one row of one bank; occupancy moves by popcount(new valid bits)
              minus popcount(old_valid) for the owning class
 INIT_ROW     writes an empty encoded row at the set in every bank; with initdef also
@@ -154,6 +159,88 @@ copy fails, the copies already written are removed while still hidden and the
 route goes to the overflow store unexpanded, or the insert completes FULL.
 This replaces the overflow reservation of the first plan, which refused
 expanded routes with FULL whenever the overflow store was full.
+
+Insert and the displacement walk
+--------------------------------
+
+An insert is run copy by copy. Each copy is one maintenance transaction, and
+wtn_top holds the grant for the whole of it, so no other agent writes a row
+between the copy's reads and its writes.
+
+Copy 0 starts with READ_KEY. An exact match in a bank or in the overflow store
+ends the insert with EXISTS and nothing written. Only then, for a route of
+several copies, is the pending register raised with PENDING, inside the same
+transaction. Raising it first would hide the existing route's own copies from
+searches until the insert ended. Later copies start with READ_KEY too.
+
+When a candidate row has a free position of the entry width, the copy is
+written there with one WRITE_ROW (the row with the most free slots, lowest bank
+on a tie). Otherwise the copy walks:
+
+1. A victim is picked in the rows just read. In the first step these are the
+   copy's candidate rows in every bank of the class. In later steps they are
+   the previous victim's rows in the class's other banks (never the bank the
+   previous victim sits in). The bank is chosen at random (a 16-bit LFSR with
+   a rotating priority from a random start), then the position in the row the
+   same way.
+2. A position can be a victim only if it holds a well-formed entry of the
+   class's width (every way valid, of the width's types, and no uncorrectable
+   way), and the walk has not already picked that position of that row
+   (bank, set) in an earlier step. This also keeps the entry the walk placed
+   in the previous step from being picked again.
+3. READ_MOVE of the victim (its bank, set, VRF, stored length and tag) returns
+   its rows in every bank of the class. wtn_key recovers its index from the
+   victim's bank and set and skews it for every other bank.
+4. If one of those rows, in a bank other than the victim's, has a free
+   position of the width, the walk has found room. Otherwise it repeats from
+   step 1, up to WALK_DEPTH (8) victims.
+
+The walk keeps a path buffer of the rows it has picked: bank, set, the 72-bit
+words as read with their error classes, the corrected data, and the victim's
+position. Nothing is written until room has been found. The writes then go
+deepest first: the last victim is written into the free position, then each
+row of the path is rewritten with its victim's position holding the entry of
+the step before, and finally the first row takes the new copy. Every moved
+entry is thus written at its new place before the row that held it is
+rewritten, and every route of the walk is present in every cycle (a moved
+entry is briefly in two places, which is harmless because both copies are the
+same route with the same next hop).
+
+A row can be met twice in one walk (the walk goes back to a bank it left two
+steps before and lands on the same set), and a row can hold an earlier copy of
+the route being inserted. Every write is therefore built from the path
+buffer, never from the response, and after each write every path buffer entry
+with the same bank and set takes the written row. A later write of that row
+starts from the walk's own latest contents.
+
+Slots that are not moved keep what they held. A slot that decoded clean or
+corrected is re-encoded from its corrected data, so a victim with a single-bit
+error moves with its corrected data. An uncorrectable slot is written back as
+its raw 72-bit code word and is never picked. Two-way entries move as an
+aligned pair (ways 0-1 or 2-3) and four-way entries as a whole row. An
+expanded copy moves like any entry and keeps its stored length, since its tag
+already holds its expansion bits.
+
+A walk that finds no room after 8 victims, or finds no eligible victim, writes
+nothing. A single-copy route then goes to the overflow store, or completes
+FULL when that is full. For a route of several copies the copies already
+placed are taken out behind the pending register, and the route goes to the
+overflow store unexpanded or completes FULL, as before.
+
+============================== ========= ======================================
+Copy                           Reads     Writes
+============================== ========= ======================================
+free position found            1         1
+walk of depth d                1 + d     d + 1
+worst case (d = 8)             9         9
+============================== ========= ======================================
+
+Copy 0 of a multi-copy route adds the PENDING slot, and the last copy of it
+the PENDING slot that clears the register. One copy therefore takes at most 19
+maintenance slots. Under saturating search load a maintenance slot comes at
+most every 16 cycles, and a read's response returns 7 cycles after its issue,
+so the engine is always ready for the next forced slot and one copy takes at
+most 19 x 16 = 304 cycles, plus the four-cycle completion gap.
 
 Unit ports
 ----------

@@ -268,6 +268,22 @@ covers their length, as described under Classes, and to the overflow store
 when no enabled class covers the length, when no room is found, or when a
 route would need more than 256 copies.
 
+Each copy of a route is placed in one of its candidate rows, the set given by
+the skew in each bank of its class. When every candidate row is full, the
+engine moves resident entries of the class to their candidate rows in other
+banks to make room, up to 8 moves deep (a displacement walk). Searches see
+every moved route throughout. A walk that finds no room changes nothing, and
+the route then goes to the overflow store. INSERT completes FULL only when no
+room was found and the overflow store is full.
+
+Bounds. One copy of a route uses at most 19 maintenance cycles (9 reads and 9
+writes for a walk of 8 moves, and one cycle for the pending register of a
+multi-copy route). Under saturating search load one copy completes within 304
+cycles of its first maintenance cycle. A route of n copies uses at most 19n + 1
+maintenance cycles. DELETE and MODIFY use two maintenance cycles per copy
+found, plus one read per copy and one overflow write when the overflow store
+holds the route.
+
 DELETE removes the route (every copy of it), MODIFY replaces its next hop
 (every copy). A /0 DELETE or MODIFY acts on the default entry. A default entry
 with an uncorrectable error counts as absent.
@@ -370,11 +386,12 @@ with WAYS below 4, two classes of one family overlap, or an enabled class owns
 no bank; and when a bank is owned by a disabled class. A failed check leaves
 the engine disabled and sets STATUS.config_error.
 
-Density warning. The 85% fill figure is guaranteed only where a class has at
-least two banks (IPv4), three (two-way IPv6) or four (four-way IPv6), and at
-least three fixed-tag bits (B - SET_BITS >= 3) on three or more banks or seven
-on two. A class below these minimums is accepted, and its bit in
-STATUS.density_warn is set.
+Density. With the overflow store full, the first INSERT that completes FULL
+comes at or above 85% of the class's slots for a class of random prefixes of
+the clustered length mix that has at least two banks (IPv4), three (two-way
+IPv6) or four (four-way IPv6), and at least three fixed-tag bits
+(B - SET_BITS >= 3) on three or more banks or seven on two. A class below these
+minimums is accepted, and its bit in STATUS.density_warn is set.
 
 Changing the layout. Class and ownership registers can be written only while
 CTRL.enable is 0 and STATUS.idle is 1; otherwise the write is refused with

@@ -202,7 +202,7 @@ module wtn_cmp #(
   wire [NUM_BANKS-1:0] bank_errored;
   wire [COUNT_BITS-1:0] corr_count;
   wire [COUNT_BITS-1:0] unc_count;
-  wire exact_enable = s6_valid_reg && !s6_search_reg && (s6_op_reg == MOP_READ_KEY);
+  wire exact_enable = s6_valid_reg && !s6_search_reg && ((s6_op_reg == MOP_READ_KEY) || (s6_op_reg == MOP_READ_MOVE));
   wire compare_enable = s6_valid_reg;
 
   genvar bank_index;

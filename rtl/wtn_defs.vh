@@ -62,6 +62,7 @@ localparam NUM_CLASSES    = 8;
 localparam CLASS_BITS     = 3;
 localparam FAMILY_CLASSES = 4;
 localparam MAX_EXPAND_LOG = 8;
+localparam WALK_DEPTH     = 8;
 localparam POISON_DEPTH   = 16;
 localparam FAULT_DEPTH    = 16;
 
@@ -146,6 +147,7 @@ localparam [3:0] MOP_DEF_WRITE = 4'd8;
 localparam [3:0] MOP_FLUSH     = 4'd9;
 localparam [3:0] MOP_PENDING   = 4'd10;
 localparam [3:0] MOP_OVF_FLUSH = 4'd11;
+localparam [3:0] MOP_READ_MOVE = 4'd12;
 localparam [3:0] MOP_NOP       = 4'd15;
 
 // Maintenance agents, highest priority first

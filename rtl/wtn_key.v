@@ -5,7 +5,9 @@
 // compacted tag and works out how many leading tag bits are fixed. In cycle 2
 // each lane folds its fixed tag with the VRF, and every bank XORs the index of
 // its owning lane with its own rotation of that fold. Maintenance slots that
-// name their sets bypass the key and use the given sets.
+// name their sets bypass the key and use the given sets. A move read gives a
+// resident entry's bank, set and stored tag instead of an address, and reads
+// that entry's rows in the other banks of its class.
 
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
@@ -71,6 +73,7 @@ module wtn_key #(
   // Slot kind
   wire key_slot = s1_valid && ((s1_search && s1_enabled) || (!s1_search && s1_op == MOP_READ_KEY));
   wire op_slot = s1_valid && !s1_search;
+  wire move_slot = op_slot && (s1_op == MOP_READ_MOVE);
   wire read_sets = op_slot && (s1_op == MOP_READ_SETS);
   wire write_row = op_slot && (s1_op == MOP_WRITE_ROW);
   wire init_row = op_slot && (s1_op == MOP_INIT_ROW);
@@ -102,9 +105,11 @@ module wtn_key #(
       wire [ADDR_BITS-1:0] index_window = address >> low_bits;
       wire [ADDR_BITS-1:0] joined = ((address >> SET_BITS) & ~low_mask) | (address & low_mask);
 
+      // A move read brings the victim's stored tag instead of an address
       always @(posedge clk) begin
         s2_index[lane*SET_BITS+:SET_BITS] <= index_window[SET_BITS-1:0];
-        s2_tag[lane*TAG_BITS+:TAG_BITS] <= joined[TAG_BITS-1:0];
+        s2_tag[lane*TAG_BITS+:TAG_BITS] <=
+            move_slot ? s1_addr[ADDR_BITS-1-:TAG_BITS] : joined[TAG_BITS-1:0];
         s2_fixed_bits[lane*LEN_BITS+:LEN_BITS] <=
             (base_len > INDEX_WIDTH) ? base_len - INDEX_WIDTH : {LEN_BITS{1'b0}};
         if (!s1_family) begin
@@ -130,10 +135,25 @@ module wtn_key #(
     s2_vrf <= s1_vrf;
   end
 
+  // Class of the victim bank named by a move read
+  reg [CLASS_BITS-1:0] move_class;
+  integer owner_bank;
+
+  always @* begin
+    move_class = {CLASS_BITS{1'b0}};
+    for (owner_bank = 0; owner_bank < NUM_BANKS; owner_bank = owner_bank + 1) begin
+      if (s1_mask[owner_bank]) begin
+        move_class = move_class | bank_owner[owner_bank*BO_BITS+:CLASS_BITS];
+      end
+    end
+  end
+
   // Cycle 1, per bank
   reg [NUM_BANKS-1:0] s2_en;
   reg [NUM_BANKS-1:0] s2_we;
   reg [NUM_BANKS-1:0] s2_key;
+  reg [NUM_BANKS-1:0] s2_move;
+  reg [NUM_BANKS-1:0] s2_victim;
   reg [NUM_BANKS*LANE_BITS-1:0] s2_lane;
   reg [NUM_BANKS*SET_BITS-1:0] s2_given_set;
 
@@ -144,6 +164,7 @@ module wtn_key #(
       wire [CC_BITS-1:0] cfg = class_cfg[owner[CLASS_BITS-1:0]*CC_BITS+:CC_BITS];
       wire owned = owner[BO_BITS-1] && cfg[CC_VALID_BIT] && (owner[CLASS_BITS-1] == s1_family);
       wire key_bank = key_slot && owned;
+      wire move_bank = move_slot && owned && (owner[CLASS_BITS-1:0] == move_class);
       wire given_bank = (read_sets || write_row) && s1_mask[bank];
 
       always @(posedge clk) begin
@@ -151,13 +172,15 @@ module wtn_key #(
           s2_en[bank] <= 1'b0;
           s2_we[bank] <= 1'b0;
         end else begin
-          s2_en[bank] <= key_bank || given_bank || init_row;
+          s2_en[bank] <= key_bank || move_bank || given_bank || init_row;
           s2_we[bank] <= (write_row && s1_mask[bank]) || init_row;
         end
       end
 
       always @(posedge clk) begin
         s2_key[bank] <= key_bank;
+        s2_move[bank] <= move_bank;
+        s2_victim[bank] <= move_slot && s1_mask[bank];
         s2_lane[bank*LANE_BITS+:LANE_BITS] <= owner[LANE_BITS-1:0];
         s2_given_set[bank*SET_BITS+:SET_BITS] <=
             init_row ? s1_sets[0+:SET_BITS] : s1_sets[bank*SET_BITS+:SET_BITS];
@@ -196,7 +219,22 @@ module wtn_key #(
   endgenerate
 
   // Cycle 2, per bank. The rotation for a fixed bank is wiring, and matches
-  // wtn_skew with that bank number.
+  // wtn_skew with that bank number. A move read recovers the victim's index
+  // from its own bank's hash and set, then skews it for every other bank.
+  wire [NUM_BANKS*SET_BITS-1:0] bank_hash;
+  reg [SET_BITS-1:0] move_index;
+  integer victim_bank;
+
+  always @* begin
+    move_index = {SET_BITS{1'b0}};
+    for (victim_bank = 0; victim_bank < NUM_BANKS; victim_bank = victim_bank + 1) begin
+      if (s2_victim[victim_bank]) begin
+        move_index = move_index | (bank_hash[victim_bank*SET_BITS+:SET_BITS] ^
+            s2_given_set[victim_bank*SET_BITS+:SET_BITS]);
+      end
+    end
+  end
+
   genvar column;
   generate
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank_set
@@ -213,6 +251,7 @@ module wtn_key #(
         assign source[column] = REVERSED ? lane_fold[SET_BITS-1-column] : lane_fold[column];
         assign hash[(column+AMOUNT)%SET_BITS] = source[column];
       end
+      assign bank_hash[bank*SET_BITS+:SET_BITS] = hash;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -225,8 +264,13 @@ module wtn_key #(
       end
 
       always @(posedge clk) begin
-        s3_set[bank*SET_BITS+:SET_BITS] <=
-            s2_key[bank] ? lane_index ^ hash : s2_given_set[bank*SET_BITS+:SET_BITS];
+        if (s2_key[bank]) begin
+          s3_set[bank*SET_BITS+:SET_BITS] <= lane_index ^ hash;
+        end else if (s2_move[bank]) begin
+          s3_set[bank*SET_BITS+:SET_BITS] <= move_index ^ hash;
+        end else begin
+          s3_set[bank*SET_BITS+:SET_BITS] <= s2_given_set[bank*SET_BITS+:SET_BITS];
+        end
       end
     end
   endgenerate

@@ -7,7 +7,7 @@ filelist=$2
 shift 2
 reduced=("$@")
 
-logdir=build/elab
+logdir=${BUILD_DIR:-build}/elab
 mkdir -p "$logdir"
 failures=0
 

@@ -7,7 +7,7 @@ filelist=$2
 shift 2
 reduced=("$@")
 
-logdir=build/lint
+logdir=${BUILD_DIR:-build}/lint
 mkdir -p "$logdir"
 failures=0
 

@@ -7,7 +7,7 @@ top=${TEST_TOP:-}
 srcs=${TEST_SRCS:-}
 flags=${TEST_FLAGS:-}
 
-logdir=build/lint
+logdir=${BUILD_DIR:-build}/lint
 log=$logdir/tb-$name.log
 mkdir -p "$logdir"
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Build and run one registered test, leaving build/test/<name>.result
+# Build and run one registered test, leaving <TEST_OUT>/<name>.result
 set -u
 
 name=$1
@@ -11,7 +11,7 @@ build_jobs=${BUILD_JOBS:-2}
 build_timeout=${BUILD_TIMEOUT:-900}
 run_timeout=${RUN_TIMEOUT:-300}
 
-outdir=build/test
+outdir=${TEST_OUT:-build/test}
 build_name=${TEST_BUILD:-$name}
 mdir=$outdir/$build_name
 log=$outdir/$name.log

@@ -15,7 +15,7 @@ is_known() {
 }
 
 for name in "$@"; do
-  result=build/test/$name.result
+  result=${TEST_OUT:-build/test}/$name.result
   if [ -f "$result" ]; then
     status=$(cut -f1 "$result")
   else
