@@ -280,9 +280,8 @@ Bounds. One copy of a route uses at most 19 maintenance cycles (9 reads and 9
 writes for a walk of 8 moves, and one cycle for the pending register of a
 multi-copy route). Under saturating search load one copy completes within 304
 cycles of its first maintenance cycle. A route of n copies uses at most 19n + 1
-maintenance cycles. DELETE and MODIFY use two maintenance cycles per copy
-found, plus one read per copy and one overflow write when the overflow store
-holds the route.
+maintenance cycles. DELETE and MODIFY use one read per copy, one write per
+copy found, and one overflow write when the overflow store holds the route.
 
 DELETE removes the route (every copy of it), MODIFY replaces its next hop
 (every copy). A /0 DELETE or MODIFY acts on the default entry. A default entry
