@@ -10,5 +10,7 @@ module tb_top_tests;
   top_ecc u_ecc ();
   top_mgmt u_mgmt ();
   top_reset u_reset ();
+  top_fill u_fill ();
+  top_walk u_walk ();
 
 endmodule

@@ -1,0 +1,3 @@
+// Dense fill of one class per entry width
+module top_fill;
+endmodule

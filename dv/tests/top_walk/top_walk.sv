@@ -1,0 +1,3 @@
+// Directed displacement-walk cases
+module top_walk;
+endmodule
