@@ -1,8 +1,18 @@
-// One harness for every full-size top-level test, so they share one build;
-// a plusarg naming the test starts it
+// One harness for every top-level test, so they share one build per
+// configuration; a plusarg naming the test starts it
 module tb_top_tests;
 
-  wtn_tb_top h ();
+  wtn_tb_top #(
+      .NUM_BANKS   (wtn_tb_pkg::NUM_BANKS),
+      .SET_BITS    (wtn_tb_pkg::SET_BITS),
+      .WAYS        (wtn_tb_pkg::WAYS),
+      .V4_BITS     (wtn_tb_pkg::V4_BITS),
+      .V6_BITS     (wtn_tb_pkg::V6_BITS),
+      .VRF_BITS    (wtn_tb_pkg::VRF_BITS),
+      .NH_BITS     (wtn_tb_pkg::NH_BITS),
+      .OVF_DEPTH   (wtn_tb_pkg::OVF_DEPTH),
+      .REPAIR_DEPTH(wtn_tb_pkg::REPAIR_DEPTH)
+  ) h ();
 
   top_lookup u_lookup ();
   top_churn u_churn ();
