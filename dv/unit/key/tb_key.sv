@@ -231,13 +231,27 @@ module tb_key #(
     expect_t result;
     bit key_slot = s1_valid && ((s1_search && s1_enabled) || (!s1_search && s1_op == MOP_READ_KEY));
     bit op_slot = s1_valid && !s1_search;
+    bit move_slot = op_slot && s1_op == MOP_READ_MOVE;
+    int victim = 0;
+    int move_index = 0;
     result.en = '0;
     result.we = '0;
     result.tag_valid = '0;
     for (int lane = 0; lane < FAMILY_CLASSES; lane++) begin
       class_t class_entry = classes[s1_family*FAMILY_CLASSES+lane];
-      result.tag[lane] = model_tag(s1_addr, s1_family, class_entry.index_end);
-      result.tag_valid[lane] = key_slot && class_entry.valid;
+      result.tag[lane] = move_slot ? s1_addr[ADDR_BITS-1-:TAG_BITS] :
+          model_tag(s1_addr, s1_family, class_entry.index_end);
+      result.tag_valid[lane] = (key_slot || move_slot) && class_entry.valid;
+    end
+
+    // A move read names one bank; its index comes back through that bank's hash
+    for (int bank = 0; bank < NUM_BANKS; bank++) if (s1_mask[bank]) victim = bank;
+    if (move_slot) begin
+      class_t class_entry = classes[owner[victim]];
+      logic [TAG_BITS-1:0] fixed_tag = keep_first(s1_addr[ADDR_BITS-1-:TAG_BITS],
+                                                  fixed_count(class_entry));
+      move_index = int'(s1_sets[victim*SET_BITS+:SET_BITS]) ^
+          model_hash(victim, model_kind(s1_family, class_entry), s1_vrf, fixed_tag);
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       result.set[bank] = 0;
@@ -259,6 +273,14 @@ module tb_key #(
         result.en[bank] = 1'b1;
         result.set[bank] = model_index(s1_addr, s1_family, class_entry.index_end) ^
             model_hash(bank, kind, s1_vrf, fixed_tag);
+      end else if (move_slot && owned[bank] && owner[bank] / FAMILY_CLASSES == s1_family &&
+                   classes[owner[bank]].valid && owner[bank] == owner[victim]) begin
+        class_t class_entry = classes[owner[bank]];
+        logic [TAG_BITS-1:0] fixed_tag = keep_first(s1_addr[ADDR_BITS-1-:TAG_BITS],
+                                                    fixed_count(class_entry));
+        result.en[bank] = 1'b1;
+        result.set[bank] = move_index ^
+            model_hash(bank, model_kind(s1_family, class_entry), s1_vrf, fixed_tag);
       end
     end
     return result;
@@ -314,8 +336,15 @@ module tb_key #(
       13, 14: s1_op = MOP_READ_SETS;
       15, 16: s1_op = MOP_WRITE_ROW;
       17: s1_op = MOP_INIT_ROW;
+      18: s1_op = MOP_READ_MOVE;
       default: s1_op = MOP_BITS'($urandom_range(MOP_READ_SETS + 3, 15));
     endcase
+
+    // A move read names exactly one bank
+    if (!s1_search && s1_op == MOP_READ_MOVE) begin
+      s1_mask = '0;
+      s1_mask[$urandom_range(NUM_BANKS-1)] = 1'b1;
+    end
     if (s1_search) s1_op = MOP_BITS'($urandom);
   endtask
 
@@ -390,6 +419,75 @@ module tb_key #(
     end
   endtask
 
+  // Phase 2b: a move read of a stored route, named by any bank of its class,
+  // reads the same sets as the route's own key read
+  int move_checks = 0;
+
+  task automatic run_move();
+    for (int route = 0; route < ROUTES; route++) begin
+      int number;
+      class_t class_entry;
+      int length;
+      int stored_len;
+      int victim;
+      logic [ADDR_BITS-1:0] prefix_mask;
+      logic [ADDR_BITS-1:0] address;
+      logic [TAG_BITS-1:0] stored_tag;
+      logic [NUM_BANKS*SET_BITS-1:0] key_sets;
+      bit [NUM_BANKS-1:0] key_en;
+
+      @(negedge clk);
+      if (route % 31 == 0) random_layout();
+      victim = $urandom_range(NUM_BANKS - 1);
+      number = owner[victim];
+      class_entry = classes[number];
+      if (!owned[victim] || !class_entry.valid) continue;
+      random_slot();
+      s1_valid = 1'b1;
+      s1_search = 1'b0;
+      s1_op = MOP_READ_KEY;
+      s1_family = number / FAMILY_CLASSES;
+      length = random_range(class_entry.min_len, class_entry.max_len);
+      stored_len = (length > class_entry.index_end) ? length : class_entry.index_end;
+      prefix_mask = ~({ADDR_BITS{1'b1}} >> stored_len);
+      address = s1_addr & prefix_mask;
+      s1_addr = address;
+      stored_tag = model_tag(address, s1_family, class_entry.index_end);
+
+      @(negedge clk);
+      s1_valid = 1'b0;
+      @(negedge clk);
+      key_sets = s3_set;
+      key_en = s3_en;
+
+      // Move read of the same route from the set it has in the victim bank
+      s1_valid = 1'b1;
+      s1_op = MOP_READ_MOVE;
+      s1_mask = '0;
+      s1_mask[victim] = 1'b1;
+      s1_addr = '0;
+      s1_addr[ADDR_BITS-1-:TAG_BITS] = stored_tag;
+      for (int bank = 0; bank < NUM_BANKS; bank++)
+      s1_sets[bank*SET_BITS+:SET_BITS] = key_sets[victim*SET_BITS+:SET_BITS];
+      @(negedge clk);
+      s1_valid = 1'b0;
+      @(negedge clk);
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        if (!owned[bank] || owner[bank] != number) continue;
+        move_checks++;
+        if (!s3_en[bank] || !key_en[bank])
+          fail($sformatf("move %0d: bank %0d of the class not read (key %b, move %b)", route, bank,
+                         key_en[bank], s3_en[bank]));
+        else if (s3_set[bank*SET_BITS+:SET_BITS] !== key_sets[bank*SET_BITS+:SET_BITS])
+          fail($sformatf("move %0d: bank %0d set %h, key read gave %h", route, bank,
+                         s3_set[bank*SET_BITS+:SET_BITS], key_sets[bank*SET_BITS+:SET_BITS]));
+      end
+      for (int bank = 0; bank < NUM_BANKS; bank++)
+      if (s3_en[bank] && !(owned[bank] && owner[bank] == number))
+        fail($sformatf("move %0d: bank %0d outside the class read", route, bank));
+    end
+  endtask
+
   // Phase 3: wtn_skew against the model, and every pair of banks differs
   task automatic run_hash();
     bit differ[NUM_BANKS] [NUM_BANKS];
@@ -451,18 +549,20 @@ module tb_key #(
 
     run_pipeline();
     run_inverse();
+    run_move();
     run_hash();
 
     $display("key: %0d slot and hash checks, %0d inverse checks, %0d errors", checks,
              inverse_checks, errors);
     if (inverse_checks < ROUTES / 4) fail("too few inverse checks");
+    if (move_checks < ROUTES / 4) fail("too few move-read checks");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
 
   initial begin
-    repeat (SLOTS + 4 * ROUTES + 1000) @(posedge clk);
+    repeat (SLOTS + 9 * ROUTES + 1000) @(posedge clk);
     $fatal(1, "TEST FAILED: watchdog expired");
   end
 
