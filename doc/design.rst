@@ -71,8 +71,9 @@ The slot choice in cycle 0 is: a search is waiting when ``s_search_valid`` is
 high, the sweep is not running, and the result credit allows one more search.
 A maintenance operation is pending when the granted agent (or, with no grant,
 any agent) has ``mq_valid`` high. The slot goes to maintenance when one is
-pending and either no search is waiting or at least 15 cycles have passed since
-the last maintenance slot. Otherwise a waiting search is accepted.
+pending and either no search is waiting or the last maintenance slot was issued
+at least 16 cycles earlier (slots t and t + 16, never closer). Otherwise a
+waiting search is accepted.
 
 Request fields (``X_mq_data``):
 
@@ -171,7 +172,14 @@ Copy 0 starts with READ_KEY. An exact match in a bank or in the overflow store
 ends the insert with EXISTS and nothing written. Only then, for a route of
 several copies, is the pending register raised with PENDING, inside the same
 transaction. Raising it first would hide the existing route's own copies from
-searches until the insert ended. Later copies start with READ_KEY too.
+searches until the insert ended. Later copies start with READ_KEY too. A later
+copy that finds an exact match (copy 0 of a resident route was lost to an
+uncorrectable error, say) must not be placed twice: the insert takes out the
+copies it has placed, as after a failed walk, and completes EXISTS.
+
+A position is free when every way of it decoded as empty. A way with an
+uncorrectable error is never free and never moved, so an update never places
+an entry over a poisoned slot.
 
 When a candidate row has a free position of the entry width, the copy is
 written there with one WRITE_ROW (the row with the most free slots, lowest bank
@@ -241,6 +249,15 @@ maintenance slots. Under saturating search load a maintenance slot comes at
 most every 16 cycles, and a read's response returns 7 cycles after its issue,
 so the engine is always ready for the next forced slot and one copy takes at
 most 19 x 16 = 304 cycles, plus the four-cycle completion gap.
+
+The removal of placed copies after a failed walk or a late EXISTS runs one
+copy per transaction (READ_KEY, then WRITE_ROW of the row holding it), and
+delete, modify and flush end a transaction at every row write. The longest
+transaction is therefore copy 0 of a multi-copy route that walks 8 deep, 19
+slots, which is what the repair bound of the memory errors section allows
+for. A route of n copies needs at most 20n slots: 18n + 1 for its placements
+with the pending set and clear, or, when the last copy fails, 9 for its walk
+reads, a read and a write per placed copy and the overflow write.
 
 Unit ports
 ----------

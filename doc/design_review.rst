@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
-plan added the cases R1 to R6. Each row gives the failing case, its severity,
+plan added the cases R1 to R6, and a review of the insert engine added R7.
+Each row gives the failing case, its severity,
 the fix now in the specification, and the test or run that covers it.
 
 ========= ======================================================= ======== ============================================= ======================
@@ -53,4 +54,8 @@ R5        Twelve rotations for sixteen banks: banks 0 and 12       high     bank
 R6        A double-bit error found while the fault queue is full   medium   a slot enters the poison list only once the   ecc
           goes on the poison list unreported and is never                   fault queue has taken it; while the queue is
           reported again.                                                   full such reports are ignored and counted
+R7        A /22 with four copies is committed; inserting it again  high     copy 0 is read first and the register is      top_walk_exists,
+          raises the pending register before the EXISTS check,              raised only when the insert goes ahead, in    engines
+          so searches of the committed route miss it until the              the same transaction
+          register drops.
 ========= ======================================================= ======== ============================================= ======================

@@ -150,9 +150,12 @@ waiting, at most one cycle in any 16 consecutive cycles is taken for
 maintenance, so at least 15 of every 16 cycles accept a search under saturating
 offered load. While no search is waiting, maintenance uses every free cycle.
 
-Searches while disabled. A search accepted while ``CTRL.enable`` is 0 returns a
+Searches while disabled. A search accepted while STATUS.enabled is 0 returns a
 miss (hit 0, error 0) and reads no bank, because resident entries only have a
-meaning under the class layout that placed them.
+meaning under the class layout that placed them. The enable is taken once,
+when the search is accepted, so a search accepted while disabled misses even
+if the engine is enabled before its result. A search accepted in the three
+cycles before CTRL.enable is cleared may also return a miss.
 
 Consistency. Every search sees the table as it stood between two maintenance
 cycles, never half of one. A command whose completion was taken on ``m_cpl``
@@ -251,7 +254,8 @@ corrected when the error was correctable and as stored otherwise.
 Code   Status       Meaning
 ====== ============ ==============================================================
 0      OK           done
-1      EXISTS       INSERT of a route (family, VRF, length, prefix) already present
+1      EXISTS       INSERT of a route (family, VRF, length, prefix) already present;
+                    nothing was changed
 2      NOT_FOUND    DELETE or MODIFY of a route not present
 3      FULL         INSERT found no room in its class and the overflow store is full;
                     nothing was changed
@@ -269,7 +273,8 @@ when no enabled class covers the length, when no room is found, or when a
 route would need more than 256 copies.
 
 Each copy of a route is placed in one of its candidate rows, the set given by
-the skew in each bank of its class. When every candidate row is full, the
+the skew in each bank of its class. A position holding an uncorrectable slot
+is never free and never moved. When every candidate row is full, the
 engine moves resident entries of the class to their candidate rows in other
 banks to make room, up to 8 moves deep (a displacement walk). Searches see
 every moved route throughout. A walk that finds no room changes nothing, and
@@ -279,8 +284,12 @@ room was found and the overflow store is full.
 Bounds. One copy of a route uses at most 19 maintenance cycles (9 reads and 9
 writes for a walk of 8 moves, and one cycle for the pending register of a
 multi-copy route). Under saturating search load one copy completes within 304
-cycles of its first maintenance cycle. A route of n copies uses at most 19n + 1
-maintenance cycles. DELETE and MODIFY use one read per copy, one write per
+cycles of its first maintenance cycle. A route of n copies uses at most 20n
+maintenance cycles, the worst case being a last copy that finds no room after
+every earlier copy walked 8 deep, followed by the removal of the placed copies
+(a read and a write each). No engine holds the maintenance slots for more than
+19 cycles in a row without letting repair and scrub in, so the repair bound
+below holds during every command. DELETE and MODIFY use one read per copy, one write per
 copy found, and one overflow write when the overflow store holds the route.
 
 DELETE removes the route (every copy of it), MODIFY replaces its next hop
@@ -399,10 +408,11 @@ clears every bank and the overflow store and zeroes the occupancy counters (the
 default table is kept). ``s_search_ready`` and ``s_cmd_tready`` are low while it
 runs (2^SET_BITS cycles) and STATUS.sweeping is 1.
 
-Enable and idle. Clearing CTRL.enable takes effect once the running command
-has completed. STATUS.idle then reads 1 when no command is running and every
-search accepted before the disable has left the pipeline. Commands received
-while disabled complete with DISABLED.
+Enable and idle. Clearing CTRL.enable stops searches and new commands at
+once, and STATUS.enabled drops with it. A command already running completes
+normally, and commands started after the write complete with DISABLED.
+STATUS.idle reads 1 once no command is running and every search accepted
+before the disable has left the pipeline.
 
 Registers
 ---------
@@ -450,8 +460,9 @@ Offset      Name             Access Reset        Contents
 =========== ================ ====== ============ ====================================
 
 STATUS.init_done is 1 once the init sweep after reset has ended. STATUS.enabled
-is the effective enable, which follows CTRL.enable after the running command
-and any clearing sweep. Writes to DEF_CMD while DEF_STATUS.busy is 1, with a
+is the effective enable. It drops as soon as CTRL.enable is cleared, and rises
+after CTRL.enable is set once the enable check has passed and any clearing
+sweep has ended. Writes to DEF_CMD while DEF_STATUS.busy is 1, with a
 value other than 1 or 2, or with a VRF out of range, answer SLVERR. A
 default-table access waits for the init sweep and then takes one maintenance
 cycle; DEF_STATUS.busy is 1 until it has been made. Fault queue entries for
