@@ -255,7 +255,7 @@ copy per transaction (READ_KEY, then WRITE_ROW of the row holding it), and
 delete, modify and flush end a transaction at every row write. The longest
 transaction is therefore copy 0 of a multi-copy route that walks 8 deep, 19
 slots, which is what the repair bound of the memory errors section allows
-for. A route of n copies needs at most 20n slots: 18n + 1 for its placements
+for. A route of n copies needs at most 20n slots: 18n + 2 for its placements
 with the pending set and clear, or, when the last copy fails, 9 for its walk
 reads, a read and a write per placed copy and the overflow write.
 
