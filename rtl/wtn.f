@@ -16,6 +16,8 @@ rtl/wtn_csr_check.v
 rtl/wtn_csr.v
 rtl/wtn_ins_class.v
 rtl/wtn_ins_pick.v
+rtl/wtn_ins_walk.v
+rtl/wtn_eng_seq.v
 rtl/wtn_del.v
 rtl/wtn_ecc_fault.v
 rtl/wtn_ecc_queue.v

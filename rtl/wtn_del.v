@@ -56,20 +56,10 @@ module wtn_del #(
 
   localparam COPY_LOG_BITS = 4;
   localparam COPY_BITS = MAX_EXPAND_LOG;
-  localparam DONE_GAP = 4;
   localparam [LEN_BITS-1:0] ADDR_LEN = ADDR_BITS[LEN_BITS-1:0];
   localparam [LEN_BITS-1:0] V6_HALF_LEN = V6_HALF[LEN_BITS-1:0];
   localparam WAY_PAD = 32 - WAY_BITS;
-  localparam GAP_BITS = 3;
   localparam PAYLOAD_TOP = V6L_PAYLOAD_BITS - 1;
-
-  // Engine states
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_DECODE = 3'd1;
-  localparam [2:0] ST_STEP = 3'd2;
-  localparam [2:0] ST_ISSUE = 3'd3;
-  localparam [2:0] ST_WAIT = 3'd4;
-  localparam [2:0] ST_DONE = 3'd5;
 
   // Steps, each run in ST_STEP
   localparam [3:0] STEP_BEGIN = 4'd0;
@@ -109,7 +99,7 @@ module wtn_del #(
   input [LOC_INDEX_BITS-1:0] cmd_loc_index;
   input [WAY_BITS-1:0] cmd_loc_way;
   input [SLOT_DATA_BITS-1:0] cmd_wdata;
-  output reg del_done_valid;
+  output del_done_valid;
   output [3:0] del_done_status;
   output reg [SLOT_DATA_BITS-1:0] del_rd_data;
   output reg [SLOT_CHECK_BITS-1:0] del_rd_check;
@@ -127,14 +117,12 @@ module wtn_del #(
   input [MR_BITS-1:0] mrsp_data;
 
   // Control state
-  reg [2:0] state_reg;
   reg [3:0] step_reg;
   reg [COPY_BITS-1:0] copy_reg;
   reg [SET_BITS-1:0] sweep_set_reg;
   reg [NUM_BANKS-1:0] skip_reg;
   reg found_reg;
   reg ovf_done_reg;
-  reg [GAP_BITS-1:0] gap_reg;
   reg [3:0] status_reg;
 
   // Command and class
@@ -180,7 +168,6 @@ module wtn_del #(
   reg [NH_BITS-1:0] ove_nh_reg;
 
   // Request register
-  reg mq_valid_reg;
   reg mq_last_reg;
   reg [MOP_BITS-1:0] mq_op_reg;
   reg mq_family_reg;
@@ -196,15 +183,18 @@ module wtn_del #(
   reg mq_evalid_reg;
   reg [OVF_IDX_BITS-1:0] mq_idx_reg;
 
-  wire issue = mq_valid_reg && del_mq_ready;
-  wire response = (state_reg == ST_WAIT) && mrsp_valid && (mrsp_agent == AGENT_DEL) &&
-      (mrsp_op == mq_op_reg);
+  wire start;
+  wire decode;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every write is planned from a step, so the issue strobe is not needed
+  wire issue;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire step;
+  wire response;
   wire is_modify = (op_reg == OP_MODIFY);
   wire is_route = (op_reg == OP_DELETE) || is_modify;
 
-  assign del_start_ready = (state_reg == ST_IDLE);
   assign del_done_status = status_reg;
-  assign del_mq_valid = mq_valid_reg;
   assign del_mq_last = mq_last_reg;
   assign del_mq_data = {
     1'b0,
@@ -610,81 +600,57 @@ module wtn_del #(
     end
   end
 
-  // Engine sequence
+  // Operation sequence
+  wire op_read = (mq_op_reg == MOP_READ_KEY) || (mq_op_reg == MOP_READ_SETS) ||
+      (mq_op_reg == MOP_DEF_READ) || (mq_op_reg == MOP_OVF_READ);
+
+  wtn_eng_seq #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .AGENT       (AGENT_DEL)
+  ) u_seq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(del_start_valid),
+      .start_ready(del_start_ready),
+      .plan_ready (1'b1),
+      .plan_valid (plan_op_valid),
+      .op         (mq_op_reg),
+      .op_read    (op_read),
+      .op_final   (step_reg == STEP_FINISH),
+      .mq_valid   (del_mq_valid),
+      .mq_ready   (del_mq_ready),
+      .mrsp_valid (mrsp_valid),
+      .mrsp_agent (mrsp_agent),
+      .mrsp_op    (mrsp_op),
+      .start      (start),
+      .decode     (decode),
+      .step       (step),
+      .issue      (issue),
+      .response   (response),
+      .done_valid (del_done_valid)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= ST_IDLE;
       step_reg <= STEP_BEGIN;
-      mq_valid_reg <= 1'b0;
-      del_done_valid <= 1'b0;
-      gap_reg <= {GAP_BITS{1'b0}};
-    end else begin
-      del_done_valid <= 1'b0;
-      if (issue) begin
-        gap_reg <= 1;
-      end else if (gap_reg < DONE_GAP) begin
-        gap_reg <= gap_reg + 1'b1;
-      end
-
-      case (state_reg)
-        ST_IDLE: begin
-          if (del_start_valid) begin
-            state_reg <= ST_DECODE;
-            step_reg  <= STEP_BEGIN;
-          end
-        end
-
-        ST_DECODE: begin
-          state_reg <= ST_STEP;
-        end
-
-        ST_STEP: begin
-          step_reg <= plan_step;
-          if (plan_op_valid) begin
-            mq_valid_reg <= 1'b1;
-            state_reg <= ST_ISSUE;
-          end else begin
-            state_reg <= ST_DONE;
-          end
-        end
-
-        ST_ISSUE: begin
-          if (issue) begin
-            mq_valid_reg <= 1'b0;
-            if ((mq_op_reg == MOP_READ_KEY) || (mq_op_reg == MOP_READ_SETS) ||
-                (mq_op_reg == MOP_DEF_READ) || (mq_op_reg == MOP_OVF_READ)) begin
-              state_reg <= ST_WAIT;
-            end else if (step_reg == STEP_FINISH) begin
-              state_reg <= ST_DONE;
-            end else begin
-              state_reg <= ST_STEP;
-            end
-          end
-        end
-
-        ST_WAIT: begin
-          if (response) begin
-            state_reg <= ST_STEP;
-          end
-        end
-
-        ST_DONE: begin
-          if (gap_reg >= DONE_GAP) begin
-            del_done_valid <= 1'b1;
-            state_reg <= ST_IDLE;
-          end
-        end
-
-        default: begin
-          state_reg <= ST_IDLE;
-        end
-      endcase
+    end else if (start) begin
+      step_reg <= STEP_BEGIN;
+    end else if (step) begin
+      step_reg <= plan_step;
     end
   end
 
   // Command, plan and response registers
   always @(posedge clk) begin
-    if ((state_reg == ST_IDLE) && del_start_valid) begin
+    if (start) begin
       op_reg <= cmd_op;
       family_reg <= cmd_family;
       vrf_reg <= cmd_vrf;
@@ -708,7 +674,7 @@ module wtn_del #(
       status_reg <= ST_OK;
     end
 
-    if (state_reg == ST_DECODE) begin
+    if (decode) begin
       kind_reg <= class_kind;
       index_end_reg <= class_index_end;
       class_banks_reg <= class_spill ? {NUM_BANKS{1'b0}} : class_banks;
@@ -718,7 +684,7 @@ module wtn_del #(
       pick_scope_reg <= class_spill ? {NUM_BANKS{1'b0}} : class_banks;
     end
 
-    if (state_reg == ST_STEP) begin
+    if (step) begin
       copy_reg <= plan_copy;
       sweep_set_reg <= plan_sweep_set;
       skip_reg <= plan_skip;

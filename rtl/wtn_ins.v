@@ -1,11 +1,13 @@
 // Insert engine (maintenance agent 2)
 //
-// An insert reads the candidate rows of each copy with READ_KEY, checks copy 0
-// for an existing route, and writes every copy into the bank of its class with
-// the most free slots. A route of several copies is hidden by the pending
-// register until the last copy is in, and is taken out again and spilled to
-// the overflow store if a copy finds no room. /0 routes go to the default
-// table, and a route no class can hold goes straight to the overflow store.
+// An insert reads the candidate rows of each copy with READ_KEY and writes the
+// copy into the row with the most free slots. When every candidate row is
+// full, the copy walks: resident entries are moved to their rows in other
+// banks of the class, up to WALK_DEPTH deep, and the writes go deepest first
+// so every route stays visible. A route of several copies is hidden by the
+// pending register from its first copy's exists check until its last copy is
+// in, and is taken out again and spilled to the overflow store if a copy finds
+// no room.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ins #(
@@ -46,37 +48,28 @@ module wtn_ins #(
 
   localparam COPY_LOG_BITS = 4;
   localparam COPY_BITS = MAX_EXPAND_LOG;
-  localparam DONE_GAP = 4;
+  localparam DEPTH_BITS = $clog2(WALK_DEPTH + 2);
   localparam [LEN_BITS-1:0] ADDR_LEN = ADDR_BITS[LEN_BITS-1:0];
   localparam [LEN_BITS-1:0] SET_LEN = SET_BITS[LEN_BITS-1:0];
-  localparam WAY_PAD = 32 - WAY_BITS;
   localparam PAYLOAD_TOP = V6L_PAYLOAD_BITS - 1;
-  localparam GAP_BITS = 3;
+  localparam [WAY_BITS-1:0] WAY_ONE = 1;
 
-  // Engine states
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_DECODE = 3'd1;
-  localparam [2:0] ST_STEP = 3'd2;
-  localparam [2:0] ST_ISSUE = 3'd3;
-  localparam [2:0] ST_WAIT = 3'd4;
-  localparam [2:0] ST_DONE = 3'd5;
-
-  // Steps of an insert, each run in ST_STEP
+  // Steps of an insert
   localparam [3:0] STEP_BEGIN = 4'd0;
-  localparam [3:0] STEP_PENDING_SET = 4'd1;
-  localparam [3:0] STEP_DEFAULT = 4'd2;
-  localparam [3:0] STEP_SPILL_KEY = 4'd3;
-  localparam [3:0] STEP_PLACE = 4'd4;
-  localparam [3:0] STEP_PLACED = 4'd5;
-  localparam [3:0] STEP_ROLL_START = 4'd6;
-  localparam [3:0] STEP_ROLL = 4'd7;
-  localparam [3:0] STEP_ROLLED = 4'd8;
-  localparam [3:0] STEP_SPILL = 4'd9;
-  localparam [3:0] STEP_FINISH = 4'd10;
+  localparam [3:0] STEP_DEFAULT = 4'd1;
+  localparam [3:0] STEP_SPILL_KEY = 4'd2;
+  localparam [3:0] STEP_PLACE = 4'd3;
+  localparam [3:0] STEP_WALK = 4'd4;
+  localparam [3:0] STEP_WRITE = 4'd5;
+  localparam [3:0] STEP_PLACED = 4'd6;
+  localparam [3:0] STEP_ROLL_START = 4'd7;
+  localparam [3:0] STEP_ROLL = 4'd8;
+  localparam [3:0] STEP_ROLLED = 4'd9;
+  localparam [3:0] STEP_SPILL = 4'd10;
+  localparam [3:0] STEP_FINISH = 4'd11;
 
   localparam [1:0] PICK_FREE = 2'd0;
   localparam [1:0] PICK_EXACT = 2'd1;
-
 
   input clk;
   input rst_n;
@@ -90,7 +83,7 @@ module wtn_ins #(
   input [LEN_BITS-1:0] cmd_len;
   input [ADDR_BITS-1:0] cmd_addr;
   input [NH_BITS-1:0] cmd_nh;
-  output reg ins_done_valid;
+  output ins_done_valid;
   output [3:0] ins_done_status;
 
   output ins_mq_valid;
@@ -104,11 +97,11 @@ module wtn_ins #(
   input [MR_BITS-1:0] mrsp_data;
 
   // Control state
-  reg [2:0] state_reg;
   reg [3:0] step_reg;
   reg [COPY_BITS-1:0] copy_reg;
-  reg [GAP_BITS-1:0] gap_reg;
   reg [3:0] status_reg;
+  reg pending_reg;
+  reg late_exists_reg;
 
   // Command and class
   reg family_reg;
@@ -123,7 +116,7 @@ module wtn_ins #(
   reg spill_reg;
   reg [1:0] pick_mode_reg;
 
-  // Captured response
+  // Captured key response
   reg exists_reg;
   reg ovf_exact_reg;
   reg ovf_free_reg;
@@ -139,9 +132,11 @@ module wtn_ins #(
   reg [WAYS*2-1:0] row_err_reg;
 
   // Request register
-  reg mq_valid_reg;
   reg mq_last_reg;
+  reg mq_walk_reg;
   reg [MOP_BITS-1:0] mq_op_reg;
+  reg [VRF_BITS-1:0] mq_vrf_reg;
+  reg [LEN_BITS-1:0] mq_len_reg;
   reg [ADDR_BITS-1:0] mq_addr_reg;
   reg [NUM_BANKS-1:0] mq_mask_reg;
   reg [SET_BITS-1:0] mq_set_reg;
@@ -151,13 +146,13 @@ module wtn_ins #(
   reg mq_evalid_reg;
   reg [OVF_IDX_BITS-1:0] mq_idx_reg;
 
-  wire issue = mq_valid_reg && ins_mq_ready;
-  wire response = (state_reg == ST_WAIT) && mrsp_valid && (mrsp_agent == AGENT_INS) &&
-      (mrsp_op == mq_op_reg);
+  wire start;
+  wire decode;
+  wire step;
+  wire issue;
+  wire response;
 
-  assign ins_start_ready = (state_reg == ST_IDLE);
   assign ins_done_status = status_reg;
-  assign ins_mq_valid = mq_valid_reg;
   assign ins_mq_last = mq_last_reg;
   assign ins_mq_data = {
     1'b0,
@@ -170,8 +165,8 @@ module wtn_ins #(
     {NUM_BANKS{mq_set_reg}},
     mq_mask_reg,
     mq_addr_reg,
-    len_reg,
-    vrf_reg,
+    mq_len_reg,
+    mq_vrf_reg,
     family_reg,
     mq_op_reg
   };
@@ -207,7 +202,7 @@ module wtn_ins #(
       .spill     (class_spill)
   );
 
-  // Response analysis
+  // Candidate row with room, or the row holding a copy for rollback
   wire pick_exact_any;
   wire pick_valid;
   wire [BANK_BITS-1:0] pick_bank;
@@ -263,7 +258,7 @@ module wtn_ins #(
     end
   endfunction
 
-  // New entry for the current copy
+  // Slots of the current copy, first way first
   wire [ADDR_BITS-1:0] entry_addr = copy_address(copy_reg);
   wire [ADDR_BITS-1:0] head_mask = ~({ADDR_BITS{1'b1}} >> (index_end_reg - SET_LEN));
   /* verilator lint_off UNUSEDSIGNAL */
@@ -272,91 +267,191 @@ module wtn_ins #(
       ((entry_addr << SET_BITS) & ~head_mask);
   /* verilator lint_on UNUSEDSIGNAL */
   reg [V6L_PAYLOAD_BITS-1:0] payload;
-  reg [2:0] entry_type;
-  integer entry_offset;
-  integer entry_ways;
-  integer entry_start;
-  reg [ROW_BITS-1:0] write_row;
-  reg [WAYS-1:0] write_raw;
-  reg [WAYS-1:0] old_valid;
+  reg [ROW_DATA_BITS-1:0] copy_slots;
+  reg [2:0] slot_type;
+  integer slot;
+
+  always @* begin
+    payload = {V6L_PAYLOAD_BITS{1'b0}};
+    case (kind_reg)
+      KIND_V6S: begin
+        payload[PAYLOAD_TOP-:V6S_USED_BITS] = {
+          vrf_reg, len_reg[V6S_LEN_BITS-1:0], tag_full[ADDR_BITS-1-:V6S_TAG_BITS], nh_reg
+        };
+      end
+      KIND_V6L: begin
+        payload[PAYLOAD_TOP-:V6L_USED_BITS] = {
+          vrf_reg, len_reg[V6L_LEN_BITS-1:0], tag_full[ADDR_BITS-1-:V6L_TAG_BITS], nh_reg
+        };
+      end
+      default: begin
+        payload[PAYLOAD_TOP-:V4_USED_BITS] = {
+          vrf_reg, len_reg[V4_LEN_BITS-1:0], tag_full[ADDR_BITS-1-:V4_TAG_BITS], nh_reg
+        };
+      end
+    endcase
+
+    for (slot = 0; slot < WAYS; slot = slot + 1) begin
+      case (kind_reg)
+        KIND_V6S: slot_type = TYPE_V6S_0 + {2'b00, slot[0]};
+        KIND_V6L: slot_type = TYPE_V6L_0 + slot[2:0];
+        default:  slot_type = TYPE_V4;
+      endcase
+      copy_slots[slot*SLOT_DATA_BITS+:SLOT_DATA_BITS] = {
+        1'b1, slot_type, payload[PAYLOAD_TOP-slot*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS]
+      };
+    end
+  end
+
+  // Row for a direct placement (copy added) or a rollback (copy removed)
+  reg [ROW_BITS-1:0] place_row;
+  reg [WAYS-1:0] place_raw;
+  reg [WAYS-1:0] place_old_valid;
+  reg [SLOT_DATA_BITS-1:0] place_slot;
   reg in_entry;
   integer way;
 
   always @* begin
-    entry_start = {{WAY_PAD{1'b0}}, pick_way_reg};
-    payload = {V6L_PAYLOAD_BITS{1'b0}};
-    case (kind_reg)
-      KIND_V6S: begin
-        payload[V6L_PAYLOAD_BITS-1-:V6S_USED_BITS] = {
-          vrf_reg, len_reg[V6S_LEN_BITS-1:0], tag_full[ADDR_BITS-1-:V6S_TAG_BITS], nh_reg
-        };
-        entry_ways = 2;
-      end
-      KIND_V6L: begin
-        payload[V6L_PAYLOAD_BITS-1-:V6L_USED_BITS] = {
-          vrf_reg, len_reg[V6L_LEN_BITS-1:0], tag_full[ADDR_BITS-1-:V6L_TAG_BITS], nh_reg
-        };
-        entry_ways = 4;
-      end
-      default: begin
-        payload[V6L_PAYLOAD_BITS-1-:V4_USED_BITS] = {
-          vrf_reg, len_reg[V4_LEN_BITS-1:0], tag_full[ADDR_BITS-1-:V4_TAG_BITS], nh_reg
-        };
-        entry_ways = 1;
-      end
-    endcase
-
-    // Rewrite the picked row: add the copy (placement) or drop it (rollback)
     for (way = 0; way < WAYS; way = way + 1) begin
-      old_valid[way] = row_data_reg[way*SLOT_DATA_BITS+SLOT_VALID_BIT];
-      in_entry = (way >= entry_start) && (way < entry_start + entry_ways);
-      entry_offset = way - entry_start;
-      if (kind_reg == KIND_V4) begin
-        entry_type = TYPE_V4;
-      end else if (kind_reg == KIND_V6S) begin
-        entry_type = TYPE_V6S_0 + entry_offset[2:0];
-      end else begin
-        entry_type = TYPE_V6L_0 + entry_offset[2:0];
-      end
-      write_row[way*SLOT_BITS+:SLOT_BITS] = {
+      case (kind_reg)
+        KIND_V6S: begin
+          in_entry   = ((pick_way_reg | WAY_ONE) == (way[WAY_BITS-1:0] | WAY_ONE));
+          place_slot = copy_slots[(way%2)*SLOT_DATA_BITS+:SLOT_DATA_BITS];
+        end
+        KIND_V6L: begin
+          in_entry   = 1'b1;
+          place_slot = copy_slots[way*SLOT_DATA_BITS+:SLOT_DATA_BITS];
+        end
+        default: begin
+          in_entry   = (pick_way_reg == way[WAY_BITS-1:0]);
+          place_slot = copy_slots[0+:SLOT_DATA_BITS];
+        end
+      endcase
+
+      place_old_valid[way] = row_data_reg[way*SLOT_DATA_BITS+SLOT_VALID_BIT];
+      place_raw[way] = (row_err_reg[way*2+:2] == ERR_UNC);
+      place_row[way*SLOT_BITS+:SLOT_BITS] = {
         row_check_reg[way*SLOT_CHECK_BITS+:SLOT_CHECK_BITS],
         row_data_reg[way*SLOT_DATA_BITS+:SLOT_DATA_BITS]
       };
-      write_raw[way] = (row_err_reg[way*2+:2] == ERR_UNC);
-      if (in_entry && !write_raw[way]) begin
+      if (in_entry && !place_raw[way]) begin
         if (step_reg == STEP_ROLL) begin
-          write_row[way*SLOT_BITS+:SLOT_DATA_BITS] = {SLOT_DATA_BITS{1'b0}};
+          place_row[way*SLOT_BITS+:SLOT_DATA_BITS] = {SLOT_DATA_BITS{1'b0}};
         end else begin
-          write_row[way*SLOT_BITS+:SLOT_DATA_BITS] = {
-            1'b1, entry_type, payload[PAYLOAD_TOP-entry_offset*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS]
-          };
+          place_row[way*SLOT_BITS+:SLOT_DATA_BITS] = place_slot;
         end
       end
     end
   end
 
+  // Displacement walk
+  wire walk_capture = response && ((mq_op_reg == MOP_READ_KEY) || (mq_op_reg == MOP_READ_MOVE)) &&
+      ((step_reg == STEP_PLACE) || (step_reg == STEP_WALK));
+  wire walk_written = issue && mq_walk_reg;
+  wire walk_busy;
+  wire walk_room;
+  wire walk_victim;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The walk depth is only watched by the bound checker
+  wire [DEPTH_BITS-1:0] walk_depth;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_BANKS-1:0] move_mask;
+  wire [SET_BITS-1:0] move_set;
+  wire [VRF_BITS-1:0] move_vrf;
+  wire [LEN_BITS-1:0] move_len;
+  wire [ADDR_BITS-1:0] move_addr;
+  wire [NUM_BANKS-1:0] walk_mask;
+  wire [SET_BITS-1:0] walk_set;
+  wire [ROW_BITS-1:0] walk_row;
+  wire [WAYS-1:0] walk_raw;
+  wire [WAYS-1:0] walk_old_valid;
+  wire walk_final;
+
+  wtn_ins_walk #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) u_walk (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .kind           (kind_reg),
+      .scope          (scope_reg),
+      .capture        (walk_capture),
+      .first          (mq_op_reg == MOP_READ_KEY),
+      .rsp_data       (mrsp_data),
+      .new_slots      (copy_slots),
+      .written        (walk_written),
+      .written_row    (mq_row_reg),
+      .busy           (walk_busy),
+      .room           (walk_room),
+      .victim         (walk_victim),
+      .depth          (walk_depth),
+      .move_mask      (move_mask),
+      .move_set       (move_set),
+      .move_vrf       (move_vrf),
+      .move_len       (move_len),
+      .move_addr      (move_addr),
+      .write_mask     (walk_mask),
+      .write_set      (walk_set),
+      .write_row      (walk_row),
+      .write_raw      (walk_raw),
+      .write_old_valid(walk_old_valid),
+      .write_final    (walk_final)
+  );
+
   // Next operation
   reg plan_op_valid;
   reg [MOP_BITS-1:0] plan_op;
   reg plan_last;
+  reg plan_walk;
+  reg [VRF_BITS-1:0] plan_vrf;
+  reg [LEN_BITS-1:0] plan_len;
   reg [ADDR_BITS-1:0] plan_addr;
+  reg [NUM_BANKS-1:0] plan_mask;
+  reg [SET_BITS-1:0] plan_set;
+  reg [ROW_BITS-1:0] plan_row;
+  reg [WAYS-1:0] plan_raw;
+  reg [WAYS-1:0] plan_old_valid;
   reg plan_evalid;
   reg [OVF_IDX_BITS-1:0] plan_idx;
   reg [3:0] plan_step;
   reg [3:0] plan_status;
   reg [1:0] plan_mode;
+  reg plan_pending;
+  reg plan_late_exists;
+  reg copy_failed;
+  integer mask_bank;
 
   always @* begin
     plan_op_valid = 1'b1;
     plan_op = MOP_NOP;
     plan_last = 1'b1;
+    plan_walk = 1'b0;
     plan_copy = copy_reg;
+    plan_vrf = vrf_reg;
+    plan_len = len_reg;
     plan_addr = addr_reg;
+    for (mask_bank = 0; mask_bank < NUM_BANKS; mask_bank = mask_bank + 1) begin
+      plan_mask[mask_bank] = (pick_bank_reg == mask_bank[BANK_BITS-1:0]);
+    end
+    plan_set = pick_set_reg;
+    plan_row = place_row;
+    plan_raw = place_raw;
+    plan_old_valid = place_old_valid;
     plan_evalid = 1'b0;
     plan_idx = ovf_free_idx_reg;
     plan_step = STEP_FINISH;
     plan_status = status_reg;
     plan_mode = PICK_FREE;
+    plan_pending = pending_reg;
+    plan_late_exists = late_exists_reg;
+    copy_failed = 1'b0;
 
     case (step_reg)
       STEP_BEGIN: begin
@@ -367,21 +462,10 @@ module wtn_ins #(
         end else if (spill_reg) begin
           plan_op   = MOP_READ_KEY;
           plan_step = STEP_SPILL_KEY;
-        end else if (multi) begin
-          plan_op = MOP_PENDING;
-          plan_evalid = 1'b1;
-          plan_last = 1'b1;
-          plan_step = STEP_PENDING_SET;
         end else begin
           plan_op   = MOP_READ_KEY;
           plan_step = STEP_PLACE;
         end
-      end
-
-      STEP_PENDING_SET: begin
-        plan_op   = MOP_READ_KEY;
-        plan_last = 1'b0;
-        plan_step = STEP_PLACE;
       end
 
       STEP_DEFAULT: begin
@@ -404,31 +488,53 @@ module wtn_ins #(
         end
       end
 
+      // The pending register goes up only once copy 0 is known to be new
       STEP_PLACE: begin
         if ((copy_reg == {COPY_BITS{1'b0}}) && exists_reg) begin
           plan_status = ST_EXISTS;
-          if (multi) begin
-            plan_op = MOP_PENDING;
-          end
+        end else if (exists_reg) begin
+          // A later copy is already there, so copy 0 of a resident route was
+          // lost to an error. We take out the copies placed so far.
+          plan_late_exists = 1'b1;
+          plan_step = STEP_ROLL_START;
+        end else if (multi && !pending_reg) begin
+          plan_op = MOP_PENDING;
+          plan_evalid = 1'b1;
+          plan_last = 1'b0;
+          plan_pending = 1'b1;
+          plan_step = STEP_PLACE;
         end else if (pick_valid_reg) begin
           plan_op   = MOP_WRITE_ROW;
           plan_step = STEP_PLACED;
-        end else if (copy_reg == {COPY_BITS{1'b0}}) begin
-          // No displacement walk yet: when every candidate is full the route
-          // goes to the overflow store unexpanded.
-          if (multi) begin
-            plan_op   = MOP_PENDING;
-            plan_last = !ovf_free_reg;
-            plan_step = STEP_SPILL;
-          end else if (ovf_free_reg) begin
-            plan_op = MOP_OVF_WRITE;
-            plan_evalid = 1'b1;
-          end else begin
-            plan_status = ST_FULL;
-          end
+        end else if (walk_victim) begin
+          plan_op   = MOP_READ_MOVE;
+          plan_last = 1'b0;
+          plan_step = STEP_WALK;
         end else begin
-          plan_step = STEP_ROLL_START;
+          copy_failed = 1'b1;
         end
+      end
+
+      STEP_WALK: begin
+        if (walk_room) begin
+          plan_op   = MOP_WRITE_ROW;
+          plan_walk = 1'b1;
+          plan_last = walk_final;
+          plan_step = walk_final ? STEP_PLACED : STEP_WRITE;
+        end else if (walk_victim) begin
+          plan_op   = MOP_READ_MOVE;
+          plan_last = 1'b0;
+          plan_step = STEP_WALK;
+        end else begin
+          copy_failed = 1'b1;
+        end
+      end
+
+      STEP_WRITE: begin
+        plan_op   = MOP_WRITE_ROW;
+        plan_walk = 1'b1;
+        plan_last = walk_final;
+        plan_step = walk_final ? STEP_PLACED : STEP_WRITE;
       end
 
       STEP_PLACED: begin
@@ -436,6 +542,7 @@ module wtn_ins #(
           plan_status = ST_OK;
           if (multi) begin
             plan_op = MOP_PENDING;
+            plan_pending = 1'b0;
           end else begin
             plan_op_valid = 1'b0;
           end
@@ -449,9 +556,14 @@ module wtn_ins #(
       end
 
       STEP_ROLL_START, STEP_ROLLED: begin
-        if ((step_reg == STEP_ROLLED) && (copy_reg == {COPY_BITS{1'b0}})) begin
-          plan_op   = MOP_PENDING;
+        if ((step_reg == STEP_ROLLED) && (copy_reg == {COPY_BITS{1'b0}}) && late_exists_reg) begin
+          plan_op = MOP_PENDING;
+          plan_pending = 1'b0;
+          plan_status = ST_EXISTS;
+        end else if ((step_reg == STEP_ROLLED) && (copy_reg == {COPY_BITS{1'b0}})) begin
+          plan_op = MOP_PENDING;
           plan_last = !ovf_free_reg;
+          plan_pending = 1'b0;
           plan_step = STEP_SPILL;
         end else begin
           plan_copy = copy_reg - 1'b1;
@@ -486,85 +598,102 @@ module wtn_ins #(
       end
     endcase
 
+    // No room for the copy. A walk that failed has written nothing, so copy 0
+    // spills at once and later copies roll back the ones already placed.
+    if (copy_failed) begin
+      if (copy_reg != {COPY_BITS{1'b0}}) begin
+        plan_step = STEP_ROLL_START;
+      end else if (multi) begin
+        plan_op = MOP_PENDING;
+        plan_last = !ovf_free_reg;
+        plan_pending = 1'b0;
+        plan_step = STEP_SPILL;
+      end else if (ovf_free_reg) begin
+        plan_op = MOP_OVF_WRITE;
+        plan_evalid = 1'b1;
+      end else begin
+        plan_status = ST_FULL;
+      end
+    end
+
+    // Victim fields for a move read, the walk's row for its writes
+    if (plan_op == MOP_READ_MOVE) begin
+      plan_vrf  = move_vrf;
+      plan_len  = move_len;
+      plan_addr = move_addr;
+      plan_mask = move_mask;
+      plan_set  = move_set;
+    end
+    if (plan_walk) begin
+      plan_mask = walk_mask;
+      plan_set = walk_set;
+      plan_row = walk_row;
+      plan_raw = walk_raw;
+      plan_old_valid = walk_old_valid;
+    end
+
     if ((plan_op == MOP_OVF_WRITE) || (plan_op == MOP_DEF_WRITE)) begin
       plan_status = ST_OK;
     end
   end
 
-  // Engine sequence
+  // Operation sequence
+  wire op_read = (mq_op_reg == MOP_READ_KEY) || (mq_op_reg == MOP_READ_MOVE) ||
+      (mq_op_reg == MOP_DEF_READ);
+
+  wtn_eng_seq #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .AGENT       (AGENT_INS)
+  ) u_seq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start_valid(ins_start_valid),
+      .start_ready(ins_start_ready),
+      .plan_ready (!walk_busy),
+      .plan_valid (plan_op_valid),
+      .op         (mq_op_reg),
+      .op_read    (op_read),
+      .op_final   (step_reg == STEP_FINISH),
+      .mq_valid   (ins_mq_valid),
+      .mq_ready   (ins_mq_ready),
+      .mrsp_valid (mrsp_valid),
+      .mrsp_agent (mrsp_agent),
+      .mrsp_op    (mrsp_op),
+      .start      (start),
+      .decode     (decode),
+      .step       (step),
+      .issue      (issue),
+      .response   (response),
+      .done_valid (ins_done_valid)
+  );
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= ST_IDLE;
       step_reg <= STEP_BEGIN;
-      mq_valid_reg <= 1'b0;
-      ins_done_valid <= 1'b0;
-      gap_reg <= {GAP_BITS{1'b0}};
-    end else begin
-      ins_done_valid <= 1'b0;
-      if (issue) begin
-        gap_reg <= 1;
-      end else if (gap_reg < DONE_GAP) begin
-        gap_reg <= gap_reg + 1'b1;
-      end
-
-      case (state_reg)
-        ST_IDLE: begin
-          if (ins_start_valid) begin
-            state_reg <= ST_DECODE;
-            step_reg  <= STEP_BEGIN;
-          end
-        end
-
-        ST_DECODE: begin
-          state_reg <= ST_STEP;
-        end
-
-        ST_STEP: begin
-          step_reg <= plan_step;
-          if (plan_op_valid) begin
-            mq_valid_reg <= 1'b1;
-            state_reg <= ST_ISSUE;
-          end else begin
-            state_reg <= ST_DONE;
-          end
-        end
-
-        ST_ISSUE: begin
-          if (issue) begin
-            mq_valid_reg <= 1'b0;
-            if ((mq_op_reg == MOP_READ_KEY) || (mq_op_reg == MOP_DEF_READ)) begin
-              state_reg <= ST_WAIT;
-            end else if (step_reg == STEP_FINISH) begin
-              state_reg <= ST_DONE;
-            end else begin
-              state_reg <= ST_STEP;
-            end
-          end
-        end
-
-        ST_WAIT: begin
-          if (response) begin
-            state_reg <= ST_STEP;
-          end
-        end
-
-        ST_DONE: begin
-          if (gap_reg >= DONE_GAP) begin
-            ins_done_valid <= 1'b1;
-            state_reg <= ST_IDLE;
-          end
-        end
-
-        default: begin
-          state_reg <= ST_IDLE;
-        end
-      endcase
+      pending_reg <= 1'b0;
+      late_exists_reg <= 1'b0;
+    end else if (start) begin
+      step_reg <= STEP_BEGIN;
+      pending_reg <= 1'b0;
+      late_exists_reg <= 1'b0;
+    end else if (step) begin
+      step_reg <= plan_step;
+      pending_reg <= plan_pending;
+      late_exists_reg <= plan_late_exists;
     end
   end
 
   // Command, plan and response registers
   always @(posedge clk) begin
-    if ((state_reg == ST_IDLE) && ins_start_valid) begin
+    if (start) begin
       family_reg <= cmd_family;
       vrf_reg <= cmd_vrf;
       len_reg <= cmd_len;
@@ -574,7 +703,7 @@ module wtn_ins #(
       status_reg <= ST_OK;
     end
 
-    if (state_reg == ST_DECODE) begin
+    if (decode) begin
       kind_reg <= class_kind;
       index_end_reg <= class_index_end;
       scope_reg <= class_banks;
@@ -582,24 +711,27 @@ module wtn_ins #(
       spill_reg <= class_spill || !class_found;
     end
 
-    if (state_reg == ST_STEP) begin
+    if (step) begin
       copy_reg <= plan_copy;
       status_reg <= plan_status;
       pick_mode_reg <= plan_mode;
       mq_op_reg <= plan_op;
       mq_last_reg <= plan_last;
+      mq_walk_reg <= plan_walk;
+      mq_vrf_reg <= plan_vrf;
+      mq_len_reg <= plan_len;
       mq_addr_reg <= plan_addr;
-      mq_mask_reg <= {NUM_BANKS{1'b0}};
-      mq_mask_reg[pick_bank_reg] <= 1'b1;
-      mq_set_reg <= pick_set_reg;
-      mq_row_reg <= write_row;
-      mq_raw_reg <= write_raw;
-      mq_old_valid_reg <= old_valid;
+      mq_mask_reg <= plan_mask;
+      mq_set_reg <= plan_set;
+      mq_row_reg <= plan_row;
+      mq_raw_reg <= plan_raw;
+      mq_old_valid_reg <= plan_old_valid;
       mq_evalid_reg <= plan_evalid;
       mq_idx_reg <= plan_idx;
     end
 
-    if (response) begin
+    // Move reads carry no overflow or candidate fields of the route
+    if (response && (mq_op_reg != MOP_READ_MOVE)) begin
       exists_reg <= pick_exact_any || mrsp_data[MR_OVF_HIT_LSB];
       ovf_exact_reg <= mrsp_data[MR_OVF_HIT_LSB];
       ovf_free_reg <= mrsp_data[MR_OVF_FREE_LSB];

@@ -81,7 +81,7 @@ module wtn_ins_pick #(
   integer bank;
   integer other;
   integer way;
-  integer head_way;
+  integer pair_way;
   integer slot;
   integer word;
 
@@ -104,16 +104,24 @@ module wtn_ins_pick #(
         exact_way[way] = rsp_data[slot+MR_WAY_EXACT];
         free_count = free_count + {{(COUNT_BITS - 1) {1'b0}}, free_way[way]};
 
-        // Flush clears every valid way of an entry whose head way holds the VRF
-        if (kind == KIND_V6L) begin
-          head_way = 0;
-        end else if (kind == KIND_V6S) begin
-          head_way = way - (way % 2);
-        end else begin
-          head_way = way;
-        end
-        head = rsp_data[(bank*WAYS+head_way)*MR_WAY_BITS+MR_WAY_DATA_LSB+:SLOT_DATA_BITS];
-        head_err = rsp_data[(bank*WAYS+head_way)*MR_WAY_BITS+MR_WAY_ERR_LSB+:2];
+        // Flush clears every valid way of an entry whose head way holds the VRF.
+        // The three head ways are constants per way, so we mux their words by
+        // kind rather than index the response with a variable.
+        pair_way = way - (way % 2);
+        case (kind)
+          KIND_V6L: begin
+            head = rsp_data[(bank*WAYS)*MR_WAY_BITS+MR_WAY_DATA_LSB+:SLOT_DATA_BITS];
+            head_err = rsp_data[(bank*WAYS)*MR_WAY_BITS+MR_WAY_ERR_LSB+:2];
+          end
+          KIND_V6S: begin
+            head = rsp_data[(bank*WAYS+pair_way)*MR_WAY_BITS+MR_WAY_DATA_LSB+:SLOT_DATA_BITS];
+            head_err = rsp_data[(bank*WAYS+pair_way)*MR_WAY_BITS+MR_WAY_ERR_LSB+:2];
+          end
+          default: begin
+            head = data;
+            head_err = err;
+          end
+        endcase
         clear[bank*WAYS+way] = data[SLOT_VALID_BIT] && (err != ERR_UNC) &&
             head[SLOT_VALID_BIT] && (head_err != ERR_UNC) && (head[VRF_MSB-:VRF_BITS] == vrf);
       end

@@ -44,7 +44,9 @@ bind wtn_ins wtn_engine_chk #(
     .VRF_BITS    (VRF_BITS),
     .NH_BITS     (NH_BITS),
     .OVF_DEPTH   (OVF_DEPTH),
-    .REPAIR_DEPTH(REPAIR_DEPTH)
+    .REPAIR_DEPTH(REPAIR_DEPTH),
+    .AGENT       (AGENT_INS),
+    .WALKS       (1)
 ) u_engine_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -54,7 +56,11 @@ bind wtn_ins wtn_engine_chk #(
     .mq_valid   (ins_mq_valid),
     .mq_ready   (ins_mq_ready),
     .mq_last    (ins_mq_last),
-    .mq_data    (ins_mq_data)
+    .mq_data    (ins_mq_data),
+    .mrsp_valid (mrsp_valid),
+    .mrsp_agent (mrsp_agent),
+    .mrsp_op    (mrsp_op),
+    .walk_depth (walk_depth)
 );
 
 bind wtn_del wtn_engine_chk #(
@@ -66,7 +72,9 @@ bind wtn_del wtn_engine_chk #(
     .VRF_BITS    (VRF_BITS),
     .NH_BITS     (NH_BITS),
     .OVF_DEPTH   (OVF_DEPTH),
-    .REPAIR_DEPTH(REPAIR_DEPTH)
+    .REPAIR_DEPTH(REPAIR_DEPTH),
+    .AGENT       (AGENT_DEL),
+    .WALKS       (0)
 ) u_engine_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -76,7 +84,11 @@ bind wtn_del wtn_engine_chk #(
     .mq_valid   (del_mq_valid),
     .mq_ready   (del_mq_ready),
     .mq_last    (del_mq_last),
-    .mq_data    (del_mq_data)
+    .mq_data    (del_mq_data),
+    .mrsp_valid (mrsp_valid),
+    .mrsp_agent (mrsp_agent),
+    .mrsp_op    (mrsp_op),
+    .walk_depth ('0)
 );
 
 bind wtn_bank wtn_bank_chk #(

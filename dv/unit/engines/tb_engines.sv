@@ -501,6 +501,22 @@ module tb_engines;
   int rollback_writes = 0;
   int ovf_spills = 0;
 
+  // Walk bookkeeping, per insert transaction and per copy
+  int moves_now = 0;
+  int walk_writes_now = 0;
+  int victim_rows_now[$];
+  bit row_twice_now = 0;
+  int walk_ok[int];
+  int walk_failed[int];
+  int rows_met_twice = 0;
+  int copy_ops = 0;
+  longint copy_first_cycle = 0;
+  int worst_copy_ops = 0;
+  longint worst_copy_cycles = 0;
+  int ins_cmd_ops = 0;
+  logic [MOP_BITS-1:0] last_ins_op;
+  bit presence_check = 1;
+
   // The running command, for op checks
   int cur_op = 0;
   int cur_family;
@@ -615,6 +631,54 @@ module tb_engines;
         rsp[MR_OVF_FIDX_LSB+:OVF_IDX_BITS] = (free_index >= 0) ? free_index : 0;
       end
 
+      MOP_READ_MOVE: begin
+        int victim = -1;
+        int c;
+        int kind;
+        int width;
+        int set;
+        bit resident = 0;
+        logic [TAG_BITS-1:0] tag = '0;
+        logic [SET_BITS-1:0] index;
+        logic [ADDR_BITS-1:0] home;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (mask[b]) begin
+            if (victim >= 0) fail("READ_MOVE with more than one bank");
+            victim = b;
+          end
+        end
+        if (victim < 0) begin
+          fail("READ_MOVE with no bank");
+          victim = 0;
+        end
+        c = own_class[victim];
+        kind = kind_of(c);
+        width = tag_width(kind);
+        set = mq[MQ_SETS_LSB+victim*SET_BITS+:SET_BITS];
+        if (family != family_of_class(c)) fail("READ_MOVE with the wrong family");
+        for (int t = 0; t < width; t++) tag[width-1-t] = addr[ADDR_BITS-1-t];
+        if ((addr << width) != '0) fail("READ_MOVE address has bits beyond the tag");
+        index = set[SET_BITS-1:0] ^ hash_of(victim, c, vrf, tag);
+        home  = address_of(c, tag, index);
+
+        // The victim must be a whole, readable entry of the row
+        for (int w = 0; w < WAYS; w++)
+        if (exact_at(victim, c, set, w, vrf, len, home)) resident = 1;
+        if (!resident)
+          fail($sformatf("READ_MOVE of bank %0d set %0d names no resident entry", victim, set));
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (own_en[b] && own_class[b] == c && cfg_en[c])
+            fill_row(rsp, b, set_of(b, c, vrf, home), c, 1, vrf, len, home);
+        end
+        if (agent == AGENT_INS) begin
+          moves_now++;
+          foreach (victim_rows_now[i])
+          if (victim_rows_now[i] == victim * SETS + set) row_twice_now = 1;
+          victim_rows_now.push_back(victim * SETS + set);
+          if (walk_writes_now > 0) fail("READ_MOVE after a walk write");
+        end
+      end
+
       MOP_READ_SETS: begin
         for (int b = 0; b < NUM_BANKS; b++) begin
           if (mask[b]) fill_row(rsp, b, mq[MQ_SETS_LSB+b*SET_BITS+:SET_BITS], 0, 0, vrf, len, addr);
@@ -652,7 +716,8 @@ module tb_engines;
           bank = 0;
         end
         set = mq[MQ_SETS_LSB+bank*SET_BITS+:SET_BITS];
-        if (agent == AGENT_INS) check_choice_if_added(bank, set, mq);
+        if (agent == AGENT_INS && moves_now == 0) check_choice_if_added(bank, set, mq);
+        if (agent == AGENT_INS && moves_now > 0) walk_writes_now++;
         for (int w = 0; w < WAYS; w++) begin
           int slot = slot_index(bank, set, w);
           logic [71:0] word = mq[MQ_ROW_LSB+w*SLOT_BITS+:SLOT_BITS];
@@ -680,6 +745,7 @@ module tb_engines;
         if (agent == AGENT_INS && added && cur_copies > 1 && !pend_active)
           fail("copy written while the pending register is clear");
         if (agent == AGENT_INS && removed) rollback_writes++;
+        if (agent == AGENT_INS && moves_now > 0 && presence_check) routes_present();
       end
 
       MOP_OVF_WRITE: begin
@@ -715,6 +781,8 @@ module tb_engines;
       MOP_PENDING: begin
         if (evalid) begin
           pending_sets++;
+          if (agent == AGENT_INS && (ins_cmd_ops != 1 || last_ins_op != MOP_READ_KEY))
+            fail("pending register raised before the exists check of copy 0");
           if (family != cur_family || vrf != cur_vrf || len != cur_len || addr != cur_addr)
             fail("pending register set to a different route");
         end else begin
@@ -760,10 +828,25 @@ module tb_engines;
       mrsp_valid <= 1'b0;
     end else begin
       if (ins_mq_valid && ins_mq_ready) begin
+        logic [MOP_BITS-1:0] op;
+        op = ins_mq_data[MQ_OP_LSB+:MOP_BITS];
         ins_slots++;
         transaction_ops++;
+        if (grant < 0 && (op == MOP_READ_KEY || op == MOP_DEF_READ)) begin
+          copy_ops = 0;
+          copy_first_cycle = cycle;
+        end
+        copy_ops++;
+        if (copy_ops > worst_copy_ops) worst_copy_ops = copy_ops;
+        if (cycle - copy_first_cycle > worst_copy_cycles)
+          worst_copy_cycles = cycle - copy_first_cycle;
+        if (copy_ops > 19) fail($sformatf("one copy took %0d maintenance slots", copy_ops));
+        if (op == MOP_READ_MOVE && ins_mq_last) fail("READ_MOVE ends a transaction");
         apply_op(AGENT_INS, ins_mq_data);
+        ins_cmd_ops++;
+        last_ins_op = op;
         grant = ins_mq_last ? -1 : AGENT_INS;
+        if (ins_mq_last) end_walk();
       end else if (del_mq_valid && del_mq_ready) begin
         del_slots++;
         transaction_ops++;
@@ -798,12 +881,77 @@ module tb_engines;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
   end
 
+
   // ---------------------------------------------------------------------------
   // Reference routes and table check
 
   logic [NH_BITS-1:0] ref_nh[key_t];
   int bank_copies[key_t];
   int ovf_copies[key_t];
+  // ---------------------------------------------------------------------------
+  // Walk checks
+
+  int cmd_walks[$];
+
+  // End of an insert transaction: a walk either wrote one row more than it
+  // moved, or nothing
+  function automatic void end_walk();
+    if (moves_now > 0) begin
+      if (moves_now > WALK_DEPTH) fail($sformatf("walk of %0d victims", moves_now));
+      if (walk_writes_now > 0) begin
+        if (walk_writes_now != moves_now + 1)
+          fail($sformatf("walk of %0d victims wrote %0d rows", moves_now, walk_writes_now));
+        walk_ok[moves_now] = walk_ok.exists(moves_now) ? walk_ok[moves_now] + 1 : 1;
+        if (row_twice_now) rows_met_twice++;
+        cmd_walks.push_back(moves_now);
+      end else begin
+        walk_failed[moves_now] = walk_failed.exists(moves_now) ? walk_failed[moves_now] + 1 : 1;
+        cmd_walks.push_back(-moves_now);
+      end
+    end
+    moves_now = 0;
+    walk_writes_now = 0;
+    victim_rows_now.delete();
+    row_twice_now = 0;
+  endfunction
+
+  function automatic logic [NH_BITS-1:0] nh_at(int bank, int set, int way, int c);
+    int kind = kind_of(c);
+    logic [V6L_PAYLOAD_BITS-1:0] payload = payload_at(bank, set, way, entry_ways(kind));
+    return NH_BITS'(field_of(payload, VRF_BITS + len_width(kind) + tag_width(kind), NH_BITS));
+  endfunction
+
+  // Every committed route must be found by a search after every write
+  function automatic void routes_present();
+    foreach (ref_nh[key]) begin
+      int family = key[KEY_BITS-1];
+      logic [VRF_BITS-1:0] vrf = key[KEY_BITS-2-:VRF_BITS];
+      int len = key[ADDR_BITS+:LEN_BITS];
+      logic [ADDR_BITS-1:0] addr = key[ADDR_BITS-1:0];
+      int c = class_for(family, len);
+      int copies = copies_for(family, len);
+      if (len == 0 || ovf_exact_index(family, vrf, len, addr) >= 0) continue;
+      if (copies == 0) begin
+        fail($sformatf("route %h/%0d is in neither the banks nor the overflow store", addr, len));
+        continue;
+      end
+      for (int i = 0; i < copies; i++) begin
+        logic [ADDR_BITS-1:0] copy = copy_addr(family, len, addr, i);
+        bit found = 0;
+        for (int b = 0; b < NUM_BANKS && !found; b++) begin
+          int set;
+          if (!(own_en[b] && own_class[b] == c)) continue;
+          set = set_of(b, c, vrf, copy);
+          for (int w = 0; w < WAYS; w++) begin
+            if (exact_at(b, c, set, w, vrf, len, copy)) found = nh_at(b, set, w, c) == ref_nh[key];
+          end
+        end
+        if (!found)
+          fail($sformatf("copy %h of %h/%0d vrf %0d lost in a walk", copy, addr, len, vrf));
+      end
+    end
+  endfunction
+
 
   function automatic void check_table();
     bit seen[copy_key_t];
@@ -964,6 +1112,8 @@ module tb_engines;
     cur_loc_way = way;
     cur_loc_bank = bank;
     cur_loc_set = index;
+    ins_cmd_ops = 0;
+    cmd_walks.delete();
     @(posedge clk);
     cmd_op <= op[3:0];
     cmd_family <= family[0];
@@ -1018,6 +1168,8 @@ module tb_engines;
     bit room = 1;
     bit ovf_room = (ovf_free_index() >= 0);
     int slots;
+    int sets_before;
+    int clears_before;
 
     // Room for every copy, before any is written
     if (op == OP_INSERT && copies > 0) begin
@@ -1032,7 +1184,12 @@ module tb_engines;
       end
     end
 
+    sets_before   = pending_sets;
+    clears_before = pending_clears;
     issue_command(op, family, vrf, len, addr, nh, 0, 0, 0, 0, '0, status, slots);
+    if (op == OP_INSERT && status == ST_EXISTS &&
+        (pending_sets != sets_before || pending_clears != clears_before))
+      fail("insert of an existing route touched the pending register");
 
     case (op)
       OP_INSERT: begin
@@ -1075,10 +1232,10 @@ module tb_engines;
       if (ovf_copies.exists(key)) note_slots("insert to overflow", slots);
       else if (copies == 1) begin
         note_slots("insert, one copy", slots);
-        if (slots > 2) fail($sformatf("insert of one copy took %0d slots", slots));
+        if (slots > 18) fail($sformatf("insert of one copy took %0d slots", slots));
       end else begin
         note_slots($sformatf("insert, %0d copies", copies), slots);
-        if (slots > 2 * copies + 2)
+        if (slots > 19 * copies + 1)
           fail($sformatf("insert of %0d copies took %0d slots", copies, slots));
       end
     end else if (op != OP_INSERT && status == ST_OK && len > 0) begin
@@ -1272,6 +1429,67 @@ module tb_engines;
     check_table();
   endtask
 
+  // A resident route whose copy 0 was lost to an uncorrectable error. A new
+  // insert of it must not place any copy twice: it takes out the copy 0 it
+  // placed and completes EXISTS, with the later copies left alone.
+  task automatic late_exists(input int family, input int len, input logic [ADDR_BITS-1:0] raw_addr);
+    logic [ADDR_BITS-1:0] addr = mask_to(raw_addr, len);
+    int c = class_for(family, len);
+    int copies = copies_for(family, len);
+    logic [ADDR_BITS-1:0] first = copy_addr(family, len, addr, 0);
+    int lost = -1;
+    logic [63:0] saved_data;
+    logic [7:0] saved_check;
+    int status;
+    int slots;
+
+    expect_route(OP_INSERT, family, 3, len, addr, 5, ST_OK);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!(own_en[b] && own_class[b] == c)) continue;
+      for (int w = 0; w < WAYS; w++)
+      if (exact_at(b, c, set_of(b, c, 3, first), w, 3, len, first))
+        lost = slot_index(b, set_of(b, c, 3, first), w);
+    end
+    if (lost < 0) begin
+      fail("late exists: copy 0 not found after the insert");
+      return;
+    end
+    saved_data = mem_data[lost];
+    saved_check = mem_check[lost];
+    mem_err[lost] = ERR_UNC;
+
+    reset_stats();
+    issue_command(OP_INSERT, family, 3, len, addr, 6, 0, 0, 0, 0, '0, status, slots);
+    if (status != ST_EXISTS)
+      fail($sformatf("late exists: insert gave %s, expected EXISTS", status_name(status)));
+    if (pending_sets != 1 || pending_clears != 1)
+      fail("late exists: pending register not set and cleared once");
+    if (slots > 20 * copies)
+      fail($sformatf("late exists: %0d slots for %0d copies", slots, copies));
+    for (int i = 0; i < copies; i++) begin
+      logic [ADDR_BITS-1:0] copy = copy_addr(family, len, addr, i);
+      int found = 0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!(own_en[b] && own_class[b] == c)) continue;
+        for (int w = 0; w < WAYS; w++) begin
+          int set = set_of(b, c, 3, copy);
+          if (exact_at(b, c, set, w, 3, len, copy)) begin
+            found++;
+            if (nh_at(b, set, w, c) != 5) fail($sformatf("late exists: copy %0d next hop changed", i));
+          end
+        end
+      end
+      if (found != ((i == 0) ? 0 : 1))
+        fail($sformatf("late exists: copy %0d held %0d times", i, found));
+    end
+    if (mem_err[lost] != ERR_UNC || mem_data[lost] != saved_data || mem_check[lost] != saved_check)
+      fail("late exists: the poisoned copy 0 was rewritten");
+
+    // Copy 0 back in place, then the whole table must agree again
+    mem_err[lost] = ERR_NONE;
+    check_table();
+  endtask
+
   // Slot access to a route entry and an overflow entry
   task automatic slot_access(input int family, input int len, input logic [ADDR_BITS-1:0] addr);
     int c = class_for(family, len);
@@ -1379,6 +1597,424 @@ module tb_engines;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Displacement walk cases. Rows are filled through the backdoor so the walk
+  // has a known shape: every resident entry is a committed route, and a row
+  // named in row_used is never given to a second purpose.
+
+  bit row_used[int];
+
+  function automatic int row_id(int bank, int set);
+    return bank * SETS + set;
+  endfunction
+
+  function automatic logic [V6L_PAYLOAD_BITS-1:0] put_field(logic [V6L_PAYLOAD_BITS-1:0] payload,
+                                                            logic [V6L_PAYLOAD_BITS-1:0] value,
+                                                            int offset, int width);
+    logic [V6L_PAYLOAD_BITS-1:0] mask = (V6L_PAYLOAD_BITS'(1) << width) - 1;
+    return payload | ((value & mask) << (V6L_PAYLOAD_BITS - offset - width));
+  endfunction
+
+  // Backdoor entry at (bank, set, way) with the given error class on its slots
+  function automatic void put_entry(int bank, int way, int c, logic [VRF_BITS-1:0] vrf, int len,
+                                    logic [ADDR_BITS-1:0] copy, logic [NH_BITS-1:0] nh,
+                                    logic [1:0] err);
+    int kind = kind_of(c);
+    int set = set_of(bank, c, vrf, copy);
+    logic [V6L_PAYLOAD_BITS-1:0] payload = '0;
+    payload = put_field(payload, V6L_PAYLOAD_BITS'(vrf), 0, VRF_BITS);
+    payload = put_field(payload, V6L_PAYLOAD_BITS'(len), VRF_BITS, len_width(kind));
+    payload = put_field(payload, V6L_PAYLOAD_BITS'(tag_of(c, copy)), VRF_BITS + len_width(kind),
+                        tag_width(kind));
+    payload = put_field(payload, V6L_PAYLOAD_BITS'(nh),
+                        VRF_BITS + len_width(kind) + tag_width(kind), NH_BITS);
+    for (int o = 0; o < entry_ways(kind); o++) begin
+      int slot = slot_index(bank, set, way + o);
+      int slot_type = (kind == 0) ? TYPE_V4 : (kind == 1) ? TYPE_V6S_0 + o : TYPE_V6L_0 + o;
+      if (!slot_free(slot)) fail("put_entry over a used slot");
+      mem_data[slot] = {
+        1'b1, slot_type[2:0], payload[PAYLOAD_TOP-o*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS]
+      };
+      mem_check[slot] = fake_check(mem_data[slot]);
+      mem_err[slot] = err;
+      touched[slot] = 1;
+    end
+  endfunction
+
+  function automatic void put_poison(int bank, int set, int way);
+    int slot = slot_index(bank, set, way);
+    mem_data[slot] = {1'b1, 63'($urandom)};
+    mem_check[slot] = 8'($urandom);
+    mem_err[slot] = ERR_UNC;
+    poison_word[slot] = {mem_check[slot], mem_data[slot]};
+    touched[slot] = 1;
+  endfunction
+
+  function automatic int room_count(int bank, int set, int kind);
+    int count = 0;
+    int ways = entry_ways(kind);
+    for (int w = 0; w + ways <= WAYS; w += ways) begin
+      bit all_free = 1;
+      for (int o = 0; o < ways; o++) if (!slot_free(slot_index(bank, set, w + o))) all_free = 0;
+      if (all_free) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int free_position(int bank, int set, int kind);
+    int ways = entry_ways(kind);
+    for (int w = 0; w + ways <= WAYS; w += ways) begin
+      bit all_free = 1;
+      for (int o = 0; o < ways; o++) if (!slot_free(slot_index(bank, set, w + o))) all_free = 0;
+      if (all_free) return w;
+    end
+    return -1;
+  endfunction
+
+  // A route of the class whose row in bank is set
+  function automatic logic [ADDR_BITS-1:0] addr_in_row(int c, int bank, int set,
+                                                       logic [VRF_BITS-1:0] vrf, int len);
+    logic [ADDR_BITS-1:0] addr = mask_to(random_addr(), len);
+    logic [ TAG_BITS-1:0] tag = tag_of(c, addr);
+    logic [ SET_BITS-1:0] index = set[SET_BITS-1:0] ^ hash_of(bank, c, vrf, tag);
+    addr = mask_to(address_of(c, tag, index), len);
+    if (set_of(bank, c, vrf, addr) != set) fail("addr_in_row: the route lands elsewhere");
+    return addr;
+  endfunction
+
+  function automatic void class_rows(int c, logic [VRF_BITS-1:0] vrf, logic [ADDR_BITS-1:0] copy,
+                                     ref int rows[$]);
+    rows.delete();
+    for (int b = 0; b < NUM_BANKS; b++)
+    if (own_en[b] && own_class[b] == c) rows.push_back(row_id(b, set_of(b, c, vrf, copy)));
+  endfunction
+
+  function automatic bit rows_fresh(int rows[$]);
+    foreach (rows[i]) if (row_used.exists(rows[i])) return 0;
+    foreach (rows[i]) for (int j = 0; j < i; j++) if (rows[i] == rows[j]) return 0;
+    return 1;
+  endfunction
+
+  // One committed route in (bank, set) whose rows in the other banks are fresh;
+  // those rows are returned and marked used
+  function automatic void add_resident(int c, int bank, int set, logic [VRF_BITS-1:0] vrf, int len,
+                                       logic [1:0] err, ref int others[$]);
+    int family = family_of_class(c);
+    for (int tries = 0; tries < 4000; tries++) begin
+      logic [ADDR_BITS-1:0] addr = addr_in_row(c, bank, set, vrf, len);
+      int rows[$];
+      class_rows(c, vrf, addr, rows);
+      others.delete();
+      foreach (rows[i]) if (rows[i] / SETS != bank) others.push_back(rows[i]);
+      if (ref_nh.exists(make_key(family, vrf, len, addr)) || !rows_fresh(others)) continue;
+      put_entry(bank, free_position(bank, set, kind_of(c)), c, vrf, len, addr, NH_BITS'($urandom),
+                err);
+      ref_nh[make_key(family, vrf, len, addr)] = mem_nh(bank, set, addr, c, vrf, len);
+      foreach (others[i]) row_used[others[i]] = 1;
+      return;
+    end
+    fail($sformatf("no route with fresh rows lands on bank %0d set %0d", bank, set));
+  endfunction
+
+  function automatic logic [NH_BITS-1:0] mem_nh(int bank, int set, logic [ADDR_BITS-1:0] addr,
+                                                int c, logic [VRF_BITS-1:0] vrf, int len);
+    for (int w = 0; w < WAYS; w++)
+    if (exact_at(bank, c, set, w, vrf, len, addr)) return nh_at(bank, set, w, c);
+    fail("mem_nh: entry not found");
+    return '0;
+  endfunction
+
+  // Fills the given rows, then for levels - 1 more levels the rows their
+  // entries would move to. The rows after the last level are left empty.
+  function automatic void fill_levels(int c, logic [VRF_BITS-1:0] vrf, int len, int start[$],
+                                      int levels, logic [1:0] err, int padding);
+    int current[$] = start;
+    int kind = kind_of(c);
+    foreach (start[i]) row_used[start[i]] = 1;
+    for (int level = 0; level < levels; level++) begin
+      int next[$];
+      next.delete();
+      foreach (current[i]) begin
+        int bank = current[i] / SETS;
+        int set = current[i] % SETS;
+        int spaces;
+        for (int p = 0; p < padding; p++) put_poison(bank, set, WAYS - 1 - p);
+        spaces = room_count(bank, set, kind);
+        repeat (spaces) begin
+          int others[$];
+          add_resident(c, bank, set, vrf, len, err, others);
+          foreach (others[j]) next.push_back(others[j]);
+        end
+      end
+      current = next;
+    end
+  endfunction
+
+  // A fresh route of the class at length len, its candidate rows marked used
+  function automatic logic [ADDR_BITS-1:0] fresh_route(int c, logic [VRF_BITS-1:0] vrf, int len,
+                                                       ref int rows[$]);
+    for (int tries = 0; tries < 4000; tries++) begin
+      logic [ADDR_BITS-1:0] addr = mask_to(random_addr(), len);
+      int all_rows[$];
+      all_rows.delete();
+      for (int i = 0; i < copies_for(family_of_class(c), len); i++) begin
+        class_rows(c, vrf, copy_addr(family_of_class(c), len, addr, i), rows);
+        foreach (rows[j]) all_rows.push_back(rows[j]);
+      end
+      if (!rows_fresh(all_rows)) continue;
+      foreach (all_rows[j]) row_used[all_rows[j]] = 1;
+      class_rows(c, vrf, copy_addr(family_of_class(c), len, addr, 0), rows);
+      return addr;
+    end
+    fail("no fresh route");
+    return '0;
+  endfunction
+
+  function automatic void walk_setup();
+    clear_routes();
+    row_used.delete();
+  endfunction
+
+  // A copy whose walk must take exactly `levels` victims
+  task automatic walk_levels(input int c, input int len, input int levels, input int padding);
+    int family = family_of_class(c);
+    logic [VRF_BITS-1:0] vrf = VRF_BITS'($urandom);
+    int rows[$];
+    logic [ADDR_BITS-1:0] addr;
+    walk_setup();
+    addr = fresh_route(c, vrf, len, rows);
+    fill_levels(c, vrf, len, rows, levels, ERR_NONE, padding);
+    expect_route(OP_INSERT, family, vrf, len, addr, 5, ST_OK);
+    if (cmd_walks.size() != 1 || cmd_walks[0] != levels)
+      fail($sformatf("class %0d walk of %0d levels: walks %p", c, levels, cmd_walks));
+  endtask
+
+  // Every victim on offer is one copy of an expanded route. The other copy
+  // differs in the last index bit, so the twins of one row share the row next
+  // to it, which is kept out of every walk.
+  task automatic walk_expanded(input int c);
+    int family = family_of_class(c);
+    logic [VRF_BITS-1:0] vrf = VRF_BITS'($urandom);
+    int len = cfg_p[c];
+    int rows[$];
+    logic [ADDR_BITS-1:0] addr;
+    walk_setup();
+    addr = fresh_route(c, vrf, len, rows);
+    foreach (rows[i]) row_used[rows[i]^1] = 1;
+    foreach (rows[i]) begin
+      int bank = rows[i] / SETS;
+      int set = rows[i] % SETS;
+      int spaces = room_count(bank, set, kind_of(c));
+      repeat (spaces) begin
+        bit done = 0;
+        for (int tries = 0; tries < 4000 && !done; tries++) begin
+          logic [ADDR_BITS-1:0] copy = addr_in_row(c, bank, set, vrf, len);
+          logic [ADDR_BITS-1:0] route = mask_to(copy, len - 1);
+          logic [ADDR_BITS-1:0] twin = copy ^ (ADDR_BITS'(1) << (ADDR_BITS - len));
+          int copy_rows[$];
+          int others[$];
+          others.delete();
+          class_rows(c, vrf, copy, copy_rows);
+          foreach (copy_rows[j]) if (copy_rows[j] != rows[i]) others.push_back(copy_rows[j]);
+          if (ref_nh.exists(make_key(family, vrf, len - 1, route)) || !rows_fresh(others)) continue;
+          if (set_of(bank, c, vrf, twin) != (set ^ 1)) fail("walk_expanded: twin lands elsewhere");
+          put_entry(bank, free_position(bank, set, kind_of(c)), c, vrf, len - 1, copy, 9, ERR_NONE);
+          put_entry(bank, free_position(bank, set ^ 1, kind_of(c)), c, vrf, len - 1, twin, 9,
+                    ERR_NONE);
+          ref_nh[make_key(family, vrf, len-1, route)] = 9;
+          foreach (others[j]) row_used[others[j]] = 1;
+          done = 1;
+        end
+        if (!done) fail("walk_expanded: no expanded route fits");
+      end
+    end
+    expect_route(OP_INSERT, family, vrf, len, addr, 5, ST_OK);
+    if (cmd_walks.size() != 1 || cmd_walks[0] != 1)
+      fail($sformatf("expanded-copy walk: walks %p", cmd_walks));
+  endtask
+
+  // Both candidate rows full of routes that share them, so the walk can only
+  // go back and forth until its depth or its victims run out. Nothing may be
+  // written.
+  task automatic walk_dead_end(input int c, input int len, input bit ovf_full,
+                               input int expect_depth);
+    int family = family_of_class(c);
+    logic [VRF_BITS-1:0] vrf = VRF_BITS'($urandom);
+    int base = cfg_p[c];
+    int rows[$];
+    logic [ADDR_BITS-1:0] head;
+    logic [ADDR_BITS-1:0] addr;
+    logic [63:0] data_before[int];
+    int status;
+    data_before.delete();
+    walk_setup();
+    head = fresh_route(c, vrf, base, rows);
+    foreach (rows[i]) begin
+      int bank = rows[i] / SETS;
+      int set = rows[i] % SETS;
+      int spaces = room_count(bank, set, kind_of(c));
+      repeat (spaces) begin
+        logic [ADDR_BITS-1:0] route;
+        do
+        route = mask_to(head | (random_addr() >> base), len);
+        while (ref_nh.exists(
+            make_key(family, vrf, len, route)
+        ));
+        put_entry(bank, free_position(bank, set, kind_of(c)), c, vrf, len, route, 3, ERR_NONE);
+        ref_nh[make_key(family, vrf, len, route)] = 3;
+      end
+    end
+    if (ovf_full) begin
+      for (int i = 0; i < OVF_DEPTH; i++) begin
+        ovf_valid[i] = 1'b1;
+        ovf_family[i] = 1'b1;
+        ovf_vrf[i] = '0;
+        ovf_len[i] = LEN_BITS'(V6_BITS);
+        ovf_addr[i] = random_addr();
+        ovf_addr[i][ADDR_BITS-1-:8] = 8'(i);
+        ovf_nh[i] = NH_BITS'(i);
+        ref_nh[make_key(1, '0, V6_BITS, ovf_addr[i])] = ovf_nh[i];
+      end
+    end
+    do
+      addr = mask_to(head | (random_addr() >> base), len);
+    while (ref_nh.exists(
+        make_key(family, vrf, len, addr)
+    ));
+    foreach (touched[slot]) data_before[slot] = mem_data[slot];
+    route_command(OP_INSERT, family, vrf, len, addr, 4, status);
+    if (status != (ovf_full ? ST_FULL : ST_OK))
+      fail($sformatf("dead-end walk gave %s", status_name(status)));
+    if (!ovf_full && ovf_exact_index(family, vrf, len, addr) < 0)
+      fail("dead-end walk: route not in the overflow store");
+    foreach (touched[slot]) begin
+      if (!data_before.exists(slot) || data_before[slot] != mem_data[slot])
+        fail($sformatf("dead-end walk wrote slot %0d", slot));
+    end
+    if (cmd_walks.size() != 1 || cmd_walks[0] != -expect_depth)
+      fail($sformatf(
+           "dead-end walk: walks %p, expected a failed walk of %0d", cmd_walks, expect_depth));
+  endtask
+
+  // The two candidate rows hold routes that share them, except one whose other
+  // row is empty. The walk goes back and forth until it picks that one, so it
+  // usually meets a row twice on the way.
+  task automatic walk_revisit(input int c, input int len);
+    int family = family_of_class(c);
+    int twice_before = rows_met_twice;
+    for (int trial = 0; trial < 12 && rows_met_twice == twice_before; trial++) begin
+      logic [VRF_BITS-1:0] vrf = VRF_BITS'($urandom);
+      int base = cfg_p[c];
+      int rows[$];
+      logic [ADDR_BITS-1:0] head;
+      logic [ADDR_BITS-1:0] addr;
+      int others[$];
+      int last_bank;
+      int last_set;
+      walk_setup();
+      head = fresh_route(c, vrf, base, rows);
+      last_bank = rows[rows.size()-1] / SETS;
+      last_set = rows[rows.size()-1] % SETS;
+      add_resident(c, last_bank, last_set, vrf, base, ERR_NONE, others);
+      foreach (rows[i]) begin
+        int bank = rows[i] / SETS;
+        int set = rows[i] % SETS;
+        int spaces = room_count(bank, set, kind_of(c));
+        repeat (spaces) begin
+          logic [ADDR_BITS-1:0] route;
+          do
+          route = mask_to(head | (random_addr() >> base), len);
+          while (ref_nh.exists(
+              make_key(family, vrf, len, route)
+          ));
+          put_entry(bank, free_position(bank, set, kind_of(c)), c, vrf, len, route, 6, ERR_NONE);
+          ref_nh[make_key(family, vrf, len, route)] = 6;
+        end
+      end
+      do
+      addr = mask_to(head | (random_addr() >> base), len);
+      while (ref_nh.exists(
+          make_key(family, vrf, len, addr)
+      ));
+      expect_route(OP_INSERT, family, vrf, len, addr, 2, ST_OK);
+      if (cmd_walks.size() != 1 || cmd_walks[0] <= 0)
+        fail($sformatf("revisiting walk: walks %p", cmd_walks));
+    end
+    if (rows_met_twice == twice_before) fail("no walk met a row twice in 12 trials");
+  endtask
+
+  // A copy walks through single-entry rows padded with poisoned slots; the
+  // entries carry corrected single-bit errors
+  task automatic walk_chain(input int c, input int len, input int levels);
+    int family = family_of_class(c);
+    logic [VRF_BITS-1:0] vrf = VRF_BITS'($urandom);
+    int rows[$];
+    logic [ADDR_BITS-1:0] addr;
+    int corrected = 0;
+    walk_setup();
+    addr = fresh_route(c, vrf, len, rows);
+    fill_levels(c, vrf, cfg_p[c], rows, levels, ERR_CORR, WAYS - entry_ways(kind_of(c)));
+    worst_copy_ops = 0;
+    worst_copy_cycles = 0;
+    expect_route(OP_INSERT, family, vrf, len, addr, 5, ST_OK);
+    if (cmd_walks.size() != 1 || cmd_walks[0] != levels)
+      fail($sformatf("chain walk of %0d levels: walks %p", levels, cmd_walks));
+
+    // Moved and rewritten entries lose their corrected errors, poison stays
+    foreach (touched[slot]) if (mem_err[slot] == ERR_CORR) corrected++;
+    if (corrected != levels)
+      fail($sformatf("chain walk left %0d corrected slots, expected %0d", corrected, levels));
+    if (copies_for(family, len) > 1 && worst_copy_ops != 2 * levels + 3)
+      fail($sformatf("chain walk: worst copy took %0d slots", worst_copy_ops));
+    $display("chain walk of %0d (%0d copies): %0d slots and %0d cycles for the worst copy", levels,
+             copies_for(family, len), worst_copy_ops, worst_copy_cycles);
+  endtask
+
+  // Earlier copies placed by walks, the last copy at a dead end: the placed
+  // copies are removed again and the route spills whole
+  task automatic walk_late_failure(input int c, input int len, input int long_len);
+    int family = family_of_class(c);
+    logic [VRF_BITS-1:0] vrf = VRF_BITS'($urandom);
+    int copies = copies_for(family, len);
+    int rows[$];
+    logic [ADDR_BITS-1:0] addr;
+    int rolled = rollback_writes;
+    int status;
+    walk_setup();
+    addr = fresh_route(c, vrf, len, rows);
+    for (int i = 0; i < copies; i++) begin
+      logic [ADDR_BITS-1:0] copy = copy_addr(family, len, addr, i);
+      class_rows(c, vrf, copy, rows);
+      if (i < copies - 1) fill_levels(c, vrf, cfg_p[c], rows, 1, ERR_NONE, 0);
+      else begin
+        foreach (rows[r]) begin
+          int bank = rows[r] / SETS;
+          int set = rows[r] % SETS;
+          int spaces = room_count(bank, set, kind_of(c));
+          repeat (spaces) begin
+            logic [ADDR_BITS-1:0] route;
+            do
+            route = mask_to(copy | (random_addr() >> cfg_p[c]), long_len);
+            while (ref_nh.exists(
+                make_key(family, vrf, long_len, route)
+            ));
+            put_entry(bank, free_position(bank, set, kind_of(c)), c, vrf, long_len, route, 7,
+                      ERR_NONE);
+            ref_nh[make_key(family, vrf, long_len, route)] = 7;
+          end
+        end
+      end
+    end
+    route_command(OP_INSERT, family, vrf, len, addr, 8, status);
+    if (status != ST_OK) fail($sformatf("late failure gave %s", status_name(status)));
+    if (ovf_exact_index(family, vrf, len, addr) < 0) fail("late failure: route not spilled");
+    if (rollback_writes - rolled != copies - 1)
+      fail($sformatf("late failure rolled back %0d copies", rollback_writes - rolled));
+    if (cmd_walks.size() != copies || cmd_walks[copies-1] >= 0)
+      fail($sformatf("late failure: walks %p", cmd_walks));
+    for (int i = 0; i < copies - 1; i++) if (cmd_walks[i] != 1) fail("late failure: walk not of 1");
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
 
   function automatic void reset_stats();
@@ -1406,11 +2042,15 @@ module tb_engines;
     reset_stats();
     expect_route(OP_INSERT, 0, 1, 3, addr_top(0, 'h60, 8), 9, ST_OK);
     if (pending_sets != 1 || pending_clears != 1) fail("pending not set and cleared once");
+    reset_stats();
+    expect_route(OP_INSERT, 0, 1, 3, addr_top(0, 'h60, 8), 4, ST_EXISTS);
+    if (pending_sets != 0 || pending_clears != 0) fail("pending register used for an EXISTS");
     expect_route(OP_MODIFY, 0, 1, 3, addr_top(0, 'h60, 8), 2, ST_OK);
     expect_route(OP_DELETE, 0, 1, 3, addr_top(0, 'h60, 8), 0, ST_OK);
     reset_stats();
     expect_route(OP_INSERT, 0, 1, 8, addr_top(0, 'h61, 8), 9, ST_OK);
     if (pending_sets != 0) fail("pending used for a single copy");
+    late_exists(0, 3, addr_top(0, 'hA0, 8));
 
     error_rows(0, 8, addr_top(0, 'h3C, 8));
     slot_access(0, 7, addr_top(0, 'h92, 8));
@@ -1437,6 +2077,17 @@ module tb_engines;
     churn(1, CHURN_COMMANDS, 4, lengths);
     lengths = '{2, 4, 6};
     flush_test(1, lengths);
+
+    // Displacement walks on the two banks
+    clear_routes();
+    set_classes_off();
+    set_class(0, 1, 8, 5, 0, NUM_BANKS - 1);
+    walk_levels(0, 8, 1, 0);
+    walk_chain(0, 5, 2);
+    walk_revisit(0, 8);
+    walk_dead_end(0, 8, 0, 4);
+    walk_dead_end(0, 8, 1, 4);
+    clear_routes();
 `else
     set_class(0, 1, 24, 24, 0, 3);
     set_class(1, 25, 32, 25, 4, 5);
@@ -1454,6 +2105,9 @@ module tb_engines;
     reset_stats();
     expect_route(OP_INSERT, 0, 7, 16, addr_top(0, 'h0A0B, 16), 3, ST_OK);
     if (pending_sets != 1 || pending_clears != 1) fail("pending not set and cleared once");
+    reset_stats();
+    expect_route(OP_INSERT, 0, 7, 16, addr_top(0, 'h0A0B, 16), 5, ST_EXISTS);
+    if (pending_sets != 0 || pending_clears != 0) fail("pending register used for an EXISTS");
     expect_route(OP_MODIFY, 0, 7, 16, addr_top(0, 'h0A0B, 16), 4, ST_OK);
     expect_route(OP_DELETE, 0, 7, 16, addr_top(0, 'h0A0B, 16), 0, ST_OK);
     expect_route(OP_INSERT, 0, 7, 15, addr_top(0, 'h0A0B, 16), 3, ST_OK);
@@ -1473,10 +2127,38 @@ module tb_engines;
     fill_test(0, 32, 25);
 
     clear_routes();
+    // Wide expansions make the per-write presence check slow, and the
+    // directed walk cases below run it on every write
+    presence_check = 0;
     lengths = '{8, 16, 20, 22, 23, 24, 24, 24, 26, 28, 32};
     churn(0, CHURN_COMMANDS, 3, lengths);
     lengths = '{30, 44, 48, 56, 64, 72, 96, 128, 0};
     churn(1, CHURN_COMMANDS, 3, lengths);
+    presence_check = 1;
+
+    // Displacement walks, every class on two banks
+    clear_routes();
+    set_classes_off();
+    set_class(0, 16, 28, 24, 0, 1);
+    set_class(4, 33, 64, 48, 4, 5);
+    set_class(5, 65, 128, 80, 6, 7);
+    walk_levels(0, 24, 1, 0);
+    walk_levels(0, 24, 2, 0);
+    walk_levels(0, 24, 3, 0);
+    walk_levels(4, 56, 1, 0);
+    walk_levels(4, 56, 2, 0);
+    walk_levels(5, 96, 1, 0);
+    walk_levels(5, 96, 3, 0);
+    walk_expanded(0);
+    walk_revisit(0, 28);
+    stall_period = 1;
+    walk_chain(0, 23, WALK_DEPTH);
+    stall_period = 0;
+    walk_chain(0, 24, 4);
+    walk_dead_end(0, 28, 0, WALK_DEPTH);
+    walk_dead_end(0, 28, 1, WALK_DEPTH);
+    walk_late_failure(0, 22, 28);
+    clear_routes();
 `endif
 
     // Slot report
@@ -1489,6 +2171,10 @@ module tb_engines;
              status_seen[ST_EXISTS], status_seen[ST_NOT_FOUND], status_seen[ST_FULL]);
     $display("overflow spills %0d, rollback writes %0d, longest transaction %0d ops", ovf_spills,
              rollback_writes, longest_transaction);
+    $display("walks by victims: placed %p, failed %p; %0d met a row twice", walk_ok, walk_failed,
+             rows_met_twice);
+    if (!walk_ok.exists(1) || !walk_ok.exists(2) || walk_failed.size() == 0)
+      fail("walks of one and two victims and a failed walk were not all seen");
     if (status_seen[ST_FULL] == 0 || status_seen[ST_EXISTS] == 0 || status_seen[ST_NOT_FOUND] == 0)
       fail("some status never seen");
 
@@ -1506,7 +2192,9 @@ module tb_engines;
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .AGENT       (AGENT_INS),
+      .WALKS       (1)
   ) u_engine_chk (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -1516,7 +2204,11 @@ module tb_engines;
       .mq_valid   (ins_mq_valid),
       .mq_ready   (ins_mq_ready),
       .mq_last    (ins_mq_last),
-      .mq_data    (ins_mq_data)
+      .mq_data    (ins_mq_data),
+      .mrsp_valid (mrsp_valid),
+      .mrsp_agent (mrsp_agent),
+      .mrsp_op    (mrsp_op),
+      .walk_depth (walk_depth)
   );
 
   bind wtn_del wtn_engine_chk #(
@@ -1528,7 +2220,9 @@ module tb_engines;
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .AGENT       (AGENT_DEL),
+      .WALKS       (0)
   ) u_engine_chk (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -1538,7 +2232,11 @@ module tb_engines;
       .mq_valid   (del_mq_valid),
       .mq_ready   (del_mq_ready),
       .mq_last    (del_mq_last),
-      .mq_data    (del_mq_data)
+      .mq_data    (del_mq_data),
+      .mrsp_valid (mrsp_valid),
+      .mrsp_agent (mrsp_agent),
+      .mrsp_op    (mrsp_op),
+      .walk_depth ('0)
   );
 
 endmodule
