@@ -170,8 +170,8 @@ module wtn_cmp #(
     else s6_valid_reg <= s5_valid;
   end
 
-  // An uncorrectable word keeps its stored data, so the response shows the
-  // poison as read instead of a miscorrection.
+  // An uncorrectable word leaves the decoder unchanged, because its syndrome
+  // never names a data position, so the response shows the poison as read.
   always @(posedge clk) begin
     s6_search_reg     <= s5_search;
     s6_op_reg         <= s5_op;
@@ -187,11 +187,8 @@ module wtn_cmp #(
       s6_check_reg[slot*SLOT_CHECK_BITS+:SLOT_CHECK_BITS] <=
           s5_rows[slot*SLOT_BITS+SLOT_DATA_BITS+:SLOT_CHECK_BITS];
       s6_err_reg[slot*2+:2] <= decoded_err[slot*2+:2];
-      if (decoded_err[slot*2+:2] == ERR_UNC)
-        s6_data_reg[slot*SLOT_DATA_BITS+:SLOT_DATA_BITS] <= s5_rows[slot*SLOT_BITS+:SLOT_DATA_BITS];
-      else
-        s6_data_reg[slot*SLOT_DATA_BITS+:SLOT_DATA_BITS] <=
-            decoded_data[slot*SLOT_DATA_BITS+:SLOT_DATA_BITS];
+      s6_data_reg[slot*SLOT_DATA_BITS+:SLOT_DATA_BITS] <=
+          decoded_data[slot*SLOT_DATA_BITS+:SLOT_DATA_BITS];
     end
   end
 

@@ -159,10 +159,20 @@ module wtn_ovf #(
     end
   endgenerate
 
+  // Entry read select, one-hot
+  wire read_en = maintenance && (s3_op == MOP_OVF_READ);
+  reg [OVF_DEPTH-1:0] read_select;
+  integer read_entry;
+
+  always @(*) begin
+    for (read_entry = 0; read_entry < OVF_DEPTH; read_entry = read_entry + 1) begin
+      read_select[read_entry] = read_en && (s3_idx == read_entry[OVF_IDX_BITS-1:0]);
+    end
+  end
+
   // Cycle 4 inputs
   reg s4_valid_reg;
-  reg s4_read_reg;
-  reg [OVF_IDX_BITS-1:0] s4_idx_reg;
+  reg [OVF_DEPTH-1:0] s4_read_select_reg;
   reg [OVF_DEPTH-1:0] s4_match_reg;
   reg [OVF_DEPTH-1:0] s4_exact_reg;
   reg [OVF_DEPTH-1:0] s4_flush_reg;
@@ -178,8 +188,7 @@ module wtn_ovf #(
   end
 
   always @(posedge clk) begin
-    s4_read_reg  <= maintenance && (s3_op == MOP_OVF_READ);
-    s4_idx_reg   <= s3_idx;
+    s4_read_select_reg <= read_select;
     s4_match_reg <= search_en ? entry_match : {OVF_DEPTH{1'b0}};
     s4_exact_reg <= key_en ? entry_exact : {OVF_DEPTH{1'b0}};
   end
@@ -287,6 +296,36 @@ module wtn_ovf #(
       .index(free_index)
   );
 
+  // Entry read, AND-OR over the one-hot select
+  reg read_valid;
+  reg read_family;
+  reg [VRF_BITS-1:0] read_vrf;
+  reg [LEN_BITS-1:0] read_len;
+  reg [ADDR_BITS-1:0] read_addr;
+  reg [NH_BITS-1:0] read_nh;
+  integer read_index;
+
+  always @(*) begin
+    read_valid  = 1'b0;
+    read_family = 1'b0;
+    read_vrf    = {VRF_BITS{1'b0}};
+    read_len    = {LEN_BITS{1'b0}};
+    read_addr   = {ADDR_BITS{1'b0}};
+    read_nh     = {NH_BITS{1'b0}};
+    for (read_index = 0; read_index < OVF_DEPTH; read_index = read_index + 1) begin
+      read_valid = read_valid | (s4_read_select_reg[read_index] & entry_valid[read_index]);
+      read_family = read_family | (s4_read_select_reg[read_index] & entry_family[read_index]);
+      read_vrf = read_vrf |
+          ({VRF_BITS{s4_read_select_reg[read_index]}} & entry_vrf[read_index*VRF_BITS+:VRF_BITS]);
+      read_len = read_len |
+          ({LEN_BITS{s4_read_select_reg[read_index]}} & entry_len[read_index*LEN_BITS+:LEN_BITS]);
+      read_addr = read_addr | ({ADDR_BITS{s4_read_select_reg[read_index]}} &
+          entry_prefix[read_index*ADDR_BITS+:ADDR_BITS]);
+      read_nh = read_nh |
+          ({NH_BITS{s4_read_select_reg[read_index]}} & entry_nh[read_index*NH_BITS+:NH_BITS]);
+    end
+  end
+
   reg s5_valid_reg;
   reg [LEVEL1-1:0] s5_hit_reg;
   reg [LEVEL1*LEN_BITS-1:0] s5_len_reg;
@@ -317,13 +356,13 @@ module wtn_ovf #(
     s5_free_hit_reg  <= free_found;
     s5_free_idx_reg  <= free_index;
     s5_count_reg     <= count_reg;
-    if (s4_read_reg) begin
-      s5_rd_valid_reg  <= entry_valid[s4_idx_reg];
-      s5_rd_family_reg <= entry_family[s4_idx_reg];
-      s5_rd_vrf_reg    <= entry_vrf[s4_idx_reg*VRF_BITS+:VRF_BITS];
-      s5_rd_len_reg    <= entry_len[s4_idx_reg*LEN_BITS+:LEN_BITS];
-      s5_rd_addr_reg   <= entry_prefix[s4_idx_reg*ADDR_BITS+:ADDR_BITS];
-      s5_rd_nh_reg     <= entry_nh[s4_idx_reg*NH_BITS+:NH_BITS];
+    if (|s4_read_select_reg) begin
+      s5_rd_valid_reg  <= read_valid;
+      s5_rd_family_reg <= read_family;
+      s5_rd_vrf_reg    <= read_vrf;
+      s5_rd_len_reg    <= read_len;
+      s5_rd_addr_reg   <= read_addr;
+      s5_rd_nh_reg     <= read_nh;
     end
   end
 

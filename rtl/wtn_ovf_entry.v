@@ -89,15 +89,40 @@ module wtn_ovf_entry #(
     end
   end
 
-  // Address bit i counts when i < len
-  wire [ADDR_BITS-1:0] bit_care;
+  // Address bit i counts when i < len. We compare the length's high and low
+  // parts once against every value they can take, so each bit costs one
+  // AND-OR instead of a comparator of its own.
+  localparam LOW_BITS = 4;
+  localparam LOW_COUNT = 1 << LOW_BITS;
+  localparam HIGH_BITS = LEN_BITS - LOW_BITS;
+  localparam HIGH_COUNT = (ADDR_BITS + LOW_COUNT - 1) / LOW_COUNT;
 
+  wire [ HIGH_BITS-1:0] len_high = len_reg[LEN_BITS-1:LOW_BITS];
+  wire [  LOW_BITS-1:0] len_low = len_reg[LOW_BITS-1:0];
+  wire [HIGH_COUNT-1:0] high_greater;
+  wire [HIGH_COUNT-1:0] high_equal;
+  wire [ LOW_COUNT-1:0] low_greater;
+  wire [ ADDR_BITS-1:0] bit_care;
+
+  genvar part;
   genvar position;
   generate
+    for (part = 0; part < HIGH_COUNT; part = part + 1) begin : g_high
+      localparam [HIGH_BITS-1:0] HIGH_VALUE = part;
+      assign high_greater[part] = (len_high > HIGH_VALUE);
+      assign high_equal[part]   = (len_high == HIGH_VALUE);
+    end
+
+    for (part = 0; part < LOW_COUNT - 1; part = part + 1) begin : g_low
+      localparam [LOW_BITS-1:0] LOW_VALUE = part;
+      assign low_greater[part] = (len_low > LOW_VALUE);
+    end
+
+    assign low_greater[LOW_COUNT-1] = 1'b0;
+
     for (position = 0; position < ADDR_BITS; position = position + 1) begin : g_care
-      localparam integer POSITION_VALUE = position;
-      localparam [LEN_BITS-1:0] PREFIX_BIT = POSITION_VALUE[LEN_BITS-1:0];
-      assign bit_care[ADDR_BITS-1-position] = (len_reg > PREFIX_BIT);
+      assign bit_care[ADDR_BITS-1-position] = high_greater[position/LOW_COUNT] ||
+          (high_equal[position/LOW_COUNT] && low_greater[position%LOW_COUNT]);
     end
   endgenerate
 

@@ -68,10 +68,13 @@ module wtn_ram_sp #(
       localparam GROUPS = (DEPTH + 255) / 256;
       localparam GROUP_BITS = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
-      wire [  GROUPS*WIDTH-1:0] group_rdata;
-      wire [ROW_ADDR_BITS-1:0] row_addr;
-      wire [   GROUP_BITS-1:0] group;
-      reg  [   GROUP_BITS-1:0] group_reg;
+      wire    [ GROUPS*WIDTH-1:0] group_rdata;
+      wire    [ROW_ADDR_BITS-1:0] row_addr;
+      wire    [   GROUP_BITS-1:0] group;
+      wire    [       GROUPS-1:0] group_enable;
+      reg     [       GROUPS-1:0] group_select_reg;
+      reg     [        WIDTH-1:0] group_out;
+      integer                     select_index;
 
       if (ADDR_BITS > ROW_ADDR_BITS) begin : g_split
         assign row_addr = addr[ROW_ADDR_BITS-1:0];
@@ -81,21 +84,21 @@ module wtn_ram_sp #(
         assign group = 1'b0;
       end
 
-      // Group select for the output mux
+      // One-hot group select, so the output mux is a plain AND-OR
       always @(posedge clk) begin
         if (en && !we) begin
-          group_reg <= group;
+          group_select_reg <= group_enable;
         end
       end
 
       genvar g;
       for (g = 0; g < GROUPS; g = g + 1) begin : g_group
         localparam [GROUP_BITS-1:0] GROUP_ID = g;
-        wire group_en = en && (group == GROUP_ID);
+        assign group_enable[g] = (group == GROUP_ID);
 
         fakeram7_256x256 u_low (
             .clk    (clk),
-            .ce_in  (group_en),
+            .ce_in  (en && group_enable[g]),
             .we_in  (we),
             .addr_in(row_addr),
             .wd_in  (wdata[255:0]),
@@ -104,7 +107,7 @@ module wtn_ram_sp #(
 
         fakeram7_256x32 u_high (
             .clk    (clk),
-            .ce_in  (group_en),
+            .ce_in  (en && group_enable[g]),
             .we_in  (we),
             .addr_in(row_addr),
             .wd_in  (wdata[287:256]),
@@ -112,17 +115,27 @@ module wtn_ram_sp #(
         );
       end
 
-      assign rdata = group_rdata[group_reg*WIDTH+:WIDTH];
+      always @(*) begin
+        group_out = {WIDTH{1'b0}};
+        for (select_index = 0; select_index < GROUPS; select_index = select_index + 1) begin
+          group_out = group_out |
+              ({WIDTH{group_select_reg[select_index]}} & group_rdata[select_index*WIDTH+:WIDTH]);
+        end
+      end
+
+      assign rdata = group_out;
     end else if (WIDTH == 27) begin : g_default_entry
       localparam ROW_ADDR_BITS = 6;
       localparam GROUPS = (DEPTH + 63) / 64;
       localparam GROUP_BITS = (GROUPS > 1) ? $clog2(GROUPS) : 1;
 
-      wire [    GROUPS*28-1:0] group_rdata;
-      wire [ROW_ADDR_BITS-1:0] row_addr;
-      wire [   GROUP_BITS-1:0] group;
-      reg  [   GROUP_BITS-1:0] group_reg;
-      wire [             27:0] group_out;
+      wire    [    GROUPS*28-1:0] group_rdata;
+      wire    [ROW_ADDR_BITS-1:0] row_addr;
+      wire    [   GROUP_BITS-1:0] group;
+      wire    [       GROUPS-1:0] group_enable;
+      reg     [       GROUPS-1:0] group_select_reg;
+      reg     [             27:0] group_out;
+      integer                     select_index;
 
       if (ADDR_BITS > ROW_ADDR_BITS) begin : g_split
         assign row_addr = addr[ROW_ADDR_BITS-1:0];
@@ -132,10 +145,10 @@ module wtn_ram_sp #(
         assign group = 1'b0;
       end
 
-      // Group select for the output mux
+      // One-hot group select, so the output mux is a plain AND-OR
       always @(posedge clk) begin
         if (en && !we) begin
-          group_reg <= group;
+          group_select_reg <= group_enable;
         end
       end
 
@@ -144,11 +157,11 @@ module wtn_ram_sp #(
       genvar g;
       for (g = 0; g < GROUPS; g = g + 1) begin : g_group
         localparam [GROUP_BITS-1:0] GROUP_ID = g;
-        wire group_en = en && (group == GROUP_ID);
+        assign group_enable[g] = (group == GROUP_ID);
 
         fakeram7_64x28 u_ram (
             .clk    (clk),
-            .ce_in  (group_en),
+            .ce_in  (en && group_enable[g]),
             .we_in  (we),
             .addr_in(row_addr),
             .wd_in  ({1'b0, wdata}),
@@ -156,7 +169,14 @@ module wtn_ram_sp #(
         );
       end
 
-      assign group_out = group_rdata[group_reg*28+:28];
+      always @(*) begin
+        group_out = 28'd0;
+        for (select_index = 0; select_index < GROUPS; select_index = select_index + 1) begin
+          group_out = group_out |
+              ({28{group_select_reg[select_index]}} & group_rdata[select_index*28+:28]);
+        end
+      end
+
       assign rdata = group_out[26:0];
 
       /* verilator lint_off UNUSEDSIGNAL */

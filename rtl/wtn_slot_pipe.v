@@ -127,7 +127,7 @@ module wtn_slot_pipe #(
   output reg s3_evalid;
   output reg [OVF_IDX_BITS-1:0] s3_ovf_idx;
   output reg s3_initdef;
-  output reg signed [DELTA_BITS-1:0] s3_occ_delta;
+  output reg [DELTA_BITS-1:0] s3_occ_delta;
   output reg [BANK_BITS-1:0] s3_written_bank;
   output reg [SET_BITS-1:0] s3_written_set;
   input wire [CLASS_TAG_BITS-1:0] s3_class_tag;
@@ -184,7 +184,7 @@ module wtn_slot_pipe #(
   reg [OVF_IDX_BITS-1:0] s2_ovf_idx;
   reg s2_initdef;
   reg s2_enabled;
-  reg signed [DELTA_BITS-1:0] s2_occ_delta;
+  reg [DELTA_BITS-1:0] s2_occ_delta;
 
   reg [AGENT_BITS-1:0] s3_agent;
   reg [SEARCH_TAG_BITS-1:0] s3_tag;
@@ -269,7 +269,7 @@ module wtn_slot_pipe #(
 
   // Write row encoding and occupancy change
   wire [ROW_BITS-1:0] s1_row_enc;
-  reg signed [DELTA_BITS-1:0] s1_occ_delta;
+  reg [DELTA_BITS-1:0] s1_occ_delta;
   integer w;
 
   genvar gw;

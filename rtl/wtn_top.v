@@ -255,7 +255,7 @@ module wtn_top #(
   wire s3_evalid;
   wire [OVF_IDX_BITS-1:0] s3_ovf_idx;
   wire s3_initdef;
-  wire signed [DELTA_BITS-1:0] s3_occ_delta;
+  wire [DELTA_BITS-1:0] s3_occ_delta;
   wire [BANK_BITS-1:0] s3_written_bank;
   wire [SET_BITS-1:0] s3_written_set;
   wire [NUM_BANKS-1:0] s3_en;

@@ -1,15 +1,22 @@
 # OpenROAD flow configuration for wtn_top on ASAP7
 #
 # WTN_SIZE selects the build: full (make synth) or pnr, two banks of 512 sets
-# (make pnr), since the full array is far too large to route here.
+# and a 16-entry overflow store (make pnr), since the full array is far too
+# large to route here. The pnr size also takes 512 VRFs, because the default
+# table is swept by set number and a VRF must fit in a set index.
+
+# WTN_UNIT names one unit of wtn_top (wtn_cmp, say) to synthesize and time on
+# its own, at full size. make synth does this for every unit, because the
+# whole design does not map within the memory limit of one run.
 
 export WTN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 export WTN_SIZE ?= full
+export WTN_UNIT ?=
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = wtn_top
+export DESIGN_NAME     = $(if $(WTN_UNIT),$(WTN_UNIT),wtn_top)
 export DESIGN_NICKNAME = wtn
-export FLOW_VARIANT    = $(WTN_SIZE)
+export FLOW_VARIANT    = $(WTN_SIZE)$(if $(WTN_UNIT),_$(WTN_UNIT))
 
 # Sources
 export VERILOG_FILES = $(addprefix $(WTN_ROOT)/, \
@@ -19,11 +26,16 @@ export VERILOG_DEFINES      = -DWTN_ASAP7_MACROS
 export SDC_FILE             = $(WTN_ROOT)/syn/constraint.sdc
 
 ifeq ($(WTN_SIZE),pnr)
-export VERILOG_TOP_PARAMS = NUM_BANKS 2 SET_BITS 9
+export VERILOG_TOP_PARAMS = NUM_BANKS 2 SET_BITS 9 VRF_BITS 9 OVF_DEPTH 16
 endif
 
 # Synthesis
-export SYNTH_HDL_FRONTEND = slang
+#
+# The design is read by the Yosys Verilog frontend and kept hierarchical, so
+# every distinct module (one bank, one compare slice, one overflow entry) is
+# mapped once. The slang frontend elaborates every instance into a module of
+# its own, and the full size then needs more memory than the machine has.
+export SYNTH_HIERARCHICAL = 1
 export SYNTH_ARGS         = -noabc
 
 # The adder map would replace our adders with the platform's ripple cells.

@@ -1,6 +1,5 @@
-# wtn_top timing constraints, 320 MHz core clock (ASAP7 units are ps)
-
-current_design wtn_top
+# Timing constraints for wtn_top and for each of its units alone, 320 MHz
+# core clock (ASAP7 units are ps)
 
 set clock_period 3125
 set io_max [expr {0.2 * $clock_period}]
@@ -8,7 +7,8 @@ set io_min 50
 
 create_clock -name core_clock -period $clock_period [get_ports clk]
 
-# Port delays
+# Port delays. For a unit synthesized alone they stand in for its
+# neighbours, which get a fifth of the period on each side of the boundary.
 set clock_port [get_ports clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 

@@ -1,28 +1,26 @@
-# Setup timing and cell count of the synthesized netlist
+# Setup timing, worst paths and macro count of the synthesized netlist
 
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(STA_NETLIST)
-link_design wtn_top
+link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
 
-# The reset net has no buffers before placement, so only data paths are
-# timed here.
+# The reset net has no buffer tree before placement, so its fanout of
+# thousands of flops would swamp the report. It is timed after placement.
 set_false_path -from [get_ports rst_n]
 
 set report $::env(STA_REPORT)
-report_checks -path_delay max -format full_clock_expanded -digits 1 > $report
+report_checks -path_delay max -group_path_count 10 -format summary > $report
+report_checks -path_delay max -from [all_registers] -to [all_registers] \
+  -group_path_count 10 -format summary >> $report
+report_checks -path_delay max -group_path_count 3 -format full -digits 1 >> $report
 report_wns -digits 1 >> $report
 report_tns -digits 1 >> $report
-set cells [get_cells *]
-set macros 0
-foreach cell $cells {
-  if {[string match "fakeram*" [get_property [get_lib_cells -of_objects $cell] name]]} {
-    incr macros
-  }
-}
+report_worst_slack -max -digits 1 >> $report
+
+set macros [get_cells -hierarchical -filter "ref_name =~ fakeram*"]
 set file [open $report a]
-puts $file "cells [llength $cells]"
-puts $file "macros $macros"
+puts $file "macros [llength $macros]"
 close $file
