@@ -66,7 +66,10 @@ package wtn_tb_pkg;
   // Random address whose first len bits are the route's
   function automatic addr_t addr_in(addr_t prefix, int len, bit family);
     addr_t value;
-    for (int i = 0; i < ADDR_BITS; i += 32) value = (value << 32) | addr_t'($urandom);
+    bit [ADDR_BITS+31:0] draw;
+    draw = '0;
+    for (int i = 0; i < ADDR_BITS; i += 32) draw = {draw[ADDR_BITS-1:0], 32'($urandom)};
+    value = draw[ADDR_BITS-1:0];
     value = (prefix & prefix_mask(len)) | (value & ~prefix_mask(len));
     if (!family) value &= prefix_mask(V4_BITS);
     return value;
@@ -77,11 +80,13 @@ package wtn_tb_pkg;
   endfunction
 
   function automatic string addr_str(bit family, addr_t addr);
+    bit [31:0] top;
+    top = 32'(addr >> (ADDR_BITS - V4_BITS));
     if (!family && V4_BITS == 32)
-      return $sformatf("%0d.%0d.%0d.%0d", addr[ADDR_BITS-1-:8], addr[ADDR_BITS-9-:8],
-                       addr[ADDR_BITS-17-:8], addr[ADDR_BITS-25-:8]);
-    if (!family) return $sformatf("0x%0h", addr[ADDR_BITS-1-:V4_BITS]);
-    return $sformatf("0x%032h", addr);
+      return $sformatf("%0d.%0d.%0d.%0d", top[31:24], top[23:16], top[15:8], top[7:0]);
+    if (!family) return $sformatf("0x%0h", top);
+    if (ADDR_BITS == 128) return $sformatf("0x%032h", addr);
+    return $sformatf("v6 0x%0h", addr);
   endfunction
 
   function automatic string key_str(key_t key);
@@ -263,6 +268,16 @@ package wtn_tb_pkg;
     int banks;
   } class_t;
 
+  // Where the model keeps a committed route: its class (-1 for the overflow
+  // store), its slots, whether it may have spilled to the overflow store, and
+  // every candidate row of every copy (bank * SETS + set)
+  typedef struct {
+    int class_index;
+    int slots;
+    bit unsure;
+    int rows[$];
+  } held_t;
+
   class wtn_model;
 
     // Committed routes: key to next hop
@@ -273,7 +288,25 @@ package wtn_tb_pkg;
 
     class_t classes[NUM_CLASSES];
     int class_slots[NUM_CLASSES];
+
+    // Routes no class can hold are certainly in the overflow store. A class
+    // route is there only when its insert found no room, which depends on
+    // placement. Every entry sits in one of its candidate rows, so the number
+    // of committed copies whose candidate rows include a row bounds that row's
+    // occupancy. When that bound leaves a free position for every copy, the
+    // insert found room and the route is in the class; otherwise it is unsure.
     int ovf_routes;
+    int unsure_routes;
+    held_t held[key_t];
+    int class_banks[NUM_CLASSES][$];
+    int row_count[NUM_BANKS*SETS];
+
+    // Cleared by a test that leaves poisoned slots, which hold no route
+    bit rows_known = 1;
+
+    // Inserts for which FULL was refused by the overflow bound, the row
+    // bounds and the density figure
+    int full_refused[3];
 
     // Enable as software sees it: 0 off, 1 on, 2 in transition
     int en_state;
@@ -296,6 +329,9 @@ package wtn_tb_pkg;
       len_count.delete();
       foreach (class_slots[c]) class_slots[c] = 0;
       ovf_routes = 0;
+      unsure_routes = 0;
+      held.delete();
+      foreach (row_count[r]) row_count[r] = 0;
       pending.delete();
       en_state = 0;
     endfunction
@@ -340,9 +376,69 @@ package wtn_tb_pkg;
       return routes.exists(key);
     endfunction
 
+    function int class_kind(int c);
+      if (c < FAMILY_CLASSES) return KIND_V4;
+      return class_width(c) == 2 ? KIND_V6S : KIND_V6L;
+    endfunction
+
+    // Set of one copy in bank b: its index XOR the skew of its fixed tag
+    function bit [SET_BITS-1:0] copy_set(int c, int vrf, addr_t prefix, int b);
+      bit [SET_BITS-1:0] index;
+      bit [TAG_BITS-1:0] fixed_tag;
+      int p, class_b, pos;
+      p = classes[c].p;
+      class_b = classes[c].min_len > p ? classes[c].min_len : p;
+      index = prefix[ADDR_BITS-p+:SET_BITS];
+      fixed_tag = '0;
+      pos = 0;
+      for (int i = 0; i < class_b; i++) begin
+        if (i >= p - SET_BITS && i < p) continue;
+        fixed_tag[TAG_BITS-1-pos] = prefix[ADDR_BITS-1-i];
+        pos++;
+      end
+      return index ^ skew(b, class_kind(c), vrf, fixed_tag);
+    endfunction
+
+    // Candidate rows of every copy, copy by copy, bank by bank
+    function void candidate_rows(key_t key, int c, int n, ref int rows[$]);
+      addr_t prefix;
+      rows.delete();
+      for (int j = 0; j < n; j++) begin
+        prefix = key_addr(key) & prefix_mask(key_len(key));
+        if (key_len(key) < classes[c].p) prefix |= addr_t'(j) << (ADDR_BITS - classes[c].p);
+        foreach (class_banks[c][k])
+          rows.push_back(class_banks[c][k] * SETS +
+                         int'(copy_set(c, key_vrf(key), prefix, class_banks[c][k])));
+      end
+    endfunction
+
+    // Every copy of the route certainly has a free position in some candidate row
+    function bit room_certain(key_t key);
+      int c, n, banks, cap;
+      int rows[$];
+      int own[int];
+      bit found;
+      n = copies(key_family(key), key_len(key));
+      if (n == 0 || !rows_known) return 0;
+      c = class_of(key_family(key), key_len(key));
+      banks = class_banks[c].size();
+      if (banks == 0) return 0;
+      cap = WAYS / class_width(c);
+      candidate_rows(key, c, n, rows);
+      foreach (rows[i]) own[rows[i]] = own.exists(rows[i]) ? own[rows[i]] + 1 : 1;
+      for (int j = 0; j < n; j++) begin
+        found = 0;
+        for (int k = 0; k < banks; k++)
+          if (row_count[rows[j*banks+k]] + own[rows[j*banks+k]] - 1 < cap) found = 1;
+        if (!found) return 0;
+      end
+      return 1;
+    endfunction
+
     function void add(key_t key, int nh);
       bit [24:0] lkey;
-      int c, n;
+      held_t place;
+      int n;
       if (routes.exists(key)) begin
         routes[key] = nh;
         return;
@@ -355,14 +451,26 @@ package wtn_tb_pkg;
       else len_count[lkey] = 1;
       if (key_len(key) == 0) return;
       n = copies(key_family(key), key_len(key));
-      c = class_of(key_family(key), key_len(key));
+      place.class_index = n == 0 ? -1 : class_of(key_family(key), key_len(key));
+      place.slots = 0;
+      place.unsure = 0;
+      place.rows.delete();
       if (n == 0) ovf_routes++;
-      else class_slots[c] += n * class_width(c);
+      else begin
+        place.slots = n * class_width(place.class_index);
+        place.unsure = !room_certain(key);
+        candidate_rows(key, place.class_index, n, place.rows);
+        class_slots[place.class_index] += place.slots;
+        unsure_routes += place.unsure;
+        foreach (place.rows[i]) row_count[place.rows[i]]++;
+      end
+      held[key] = place;
     endfunction
 
     function void remove(key_t key);
       bit [24:0] lkey;
-      int c, n, pos;
+      held_t place;
+      int pos;
       if (!routes.exists(key)) return;
       routes.delete(key);
       pos = route_pos[key];
@@ -374,11 +482,15 @@ package wtn_tb_pkg;
       void'(route_list.pop_back());
       lkey = key[ADDR_BITS+24:ADDR_BITS];
       if (--len_count[lkey] == 0) len_count.delete(lkey);
-      if (key_len(key) == 0) return;
-      n = copies(key_family(key), key_len(key));
-      c = class_of(key_family(key), key_len(key));
-      if (n == 0) ovf_routes--;
-      else class_slots[c] -= n * class_width(c);
+      if (!held.exists(key)) return;
+      place = held[key];
+      held.delete(key);
+      if (place.class_index < 0) ovf_routes--;
+      else begin
+        class_slots[place.class_index] -= place.slots;
+        unsure_routes -= place.unsure;
+        foreach (place.rows[i]) row_count[place.rows[i]]--;
+      end
     endfunction
 
     function void flush(int vrf);
@@ -393,39 +505,54 @@ package wtn_tb_pkg;
 
     // Statuses the engine may return for cmd, given the committed state
     function bit [NUM_STATUS-1:0] allowed_status(cmd_t cmd);
-      key_t key;
-      int n, c;
-      bit near_full;
       if (cmd.malformed) return 1 << ST_BAD_COMMAND;
       if (en_state == 0) return 1 << ST_DISABLED;
       if (en_state == 2) return (1 << ST_DISABLED) | route_status(cmd);
       return route_status(cmd);
     endfunction
 
+    // The density figure holds for a class that meets the minimums of the
+    // interface specification (banks per entry width, fixed-tag bits)
+    function bit dense(int c);
+      int fixed_bits;
+      int min_banks;
+      fixed_bits = (classes[c].min_len > classes[c].p ? classes[c].min_len : classes[c].p) - SET_BITS;
+      min_banks = class_width(c) == 1 ? 2 : class_width(c) == 2 ? 3 : 4;
+      if (classes[c].banks < min_banks) return 0;
+      return fixed_bits >= (classes[c].banks >= 3 ? 3 : 7);
+    endfunction
+
+    // FULL needs a full overflow store, so it is refused while the certain
+    // and the unsure entries together are fewer than OVF_DEPTH. A route with
+    // no class is FULL exactly when the certain entries fill the store. A
+    // class route may be FULL only when the row bounds leave it no certain
+    // room, and in a dense class only from 85% occupancy. In every other case
+    // the model cannot tell whether room was found, so it accepts OK as well.
     function bit [NUM_STATUS-1:0] route_status(cmd_t cmd);
       key_t key;
       int n, c;
-      bit near_full;
       if (!command_is_route(cmd.op)) return 1 << ST_OK;
       key = make_key(cmd.family, cmd.vrf, cmd.len, cmd.addr);
       if (cmd.op != OP_INSERT) return present(key) ? (1 << ST_OK) : (1 << ST_NOT_FOUND);
       if (present(key)) return 1 << ST_EXISTS;
       if (cmd.len == 0) return 1 << ST_OK;
-      near_full = 0;
-      for (int i = 0; i < NUM_CLASSES; i++)
-        if (classes[i].enabled && class_slots[i] >= FULL_FILL * class_capacity(i)) near_full = 1;
       n = copies(cmd.family, cmd.len);
       c = class_of(cmd.family, cmd.len);
-      if (n == 0) begin
-        if (ovf_routes >= OVF_DEPTH) return 1 << ST_FULL;
-        return near_full ? ((1 << ST_OK) | (1 << ST_FULL)) : (1 << ST_OK);
+      if (n == 0 && ovf_routes >= OVF_DEPTH) return 1 << ST_FULL;
+      if (ovf_routes + unsure_routes < OVF_DEPTH) begin
+        full_refused[0]++;
+        return 1 << ST_OK;
       end
-      // The reservation that makes this FULL certain is not in the interface
-      // specification, so OK is accepted as well
-      if (n > 1 && ovf_routes >= OVF_DEPTH) return (1 << ST_OK) | (1 << ST_FULL);
-      if (class_slots[c] + n * class_width(c) > FULL_FILL * class_capacity(c))
-        return (1 << ST_OK) | (1 << ST_FULL);
-      return 1 << ST_OK;
+      if (n == 0) return (1 << ST_OK) | (1 << ST_FULL);
+      if (room_certain(key)) begin
+        full_refused[1]++;
+        return 1 << ST_OK;
+      end
+      if (dense(c) && class_slots[c] + n * class_width(c) <= FULL_FILL * class_capacity(c)) begin
+        full_refused[2]++;
+        return 1 << ST_OK;
+      end
+      return (1 << ST_OK) | (1 << ST_FULL);
     endfunction
 
     // Commit a completed command

@@ -162,15 +162,21 @@ module wtn_tb_top #(
 
   int first_failure = -1;
 
+  // +TRACE_CMDS prints every completion with the cycle of its command's first beat
+  bit trace_cmds = $test$plusargs("TRACE_CMDS");
+
   // Keep running a little after the first error so that its dumps print
   function automatic void fail(string text);
     failures++;
     if (first_failure < 0) first_failure = cycle;
-    $display("[%0d] ERROR: %s", cycle, text);
+    if (failures <= 200) $display("[%0d] ERROR: %s", cycle, text);
   endfunction
 
+  // +KEEP_GOING runs to the end, so that a measurement run still prints its figures
+  bit keep_going = $test$plusargs("KEEP_GOING");
+
   always @(posedge clk) begin
-    if (first_failure >= 0 && (cycle - first_failure > 2000 || failures >= 20)) begin
+    if (!keep_going && first_failure >= 0 && (cycle - first_failure > 2000 || failures >= 20)) begin
       $display("TEST FAILED: %0d errors, the first at cycle %0d", failures, first_failure);
       $fatal(1);
     end
@@ -413,8 +419,8 @@ module wtn_tb_top #(
       if (seen.hit) show_places(exp.family, exp.vrf, exp.addr, seen.len);
     end
     if (m_result_error && !exp.error_allowed)
-      fail($sformatf("search vrf %0d %s: error flag with no injected fault", exp.vrf,
-                     addr_str(exp.family, exp.addr)));
+      fail($sformatf("search vrf %0d %s accepted at %0d: error flag with no injected fault",
+                     exp.vrf, addr_str(exp.family, exp.addr), exp.accept_cycle));
     if (!m_result_error && exp.must_error)
       fail($sformatf("search vrf %0d %s accepted at %0d read a faulty slot without the flag",
                      exp.vrf, addr_str(exp.family, exp.addr), exp.accept_cycle));
@@ -465,6 +471,11 @@ module wtn_tb_top #(
         ((cpl_cmd.op != OP_READ_SLOT || cpl_cmd.space) && beat[41:32] != 0))
       fail($sformatf("completion reserved bits set: %016h", beat));
     if (status < NUM_STATUS) status_count[status]++;
+    if (trace_cmds)
+      $display("[%0d] completion op %0d status %0d tag %0h, first beat at %0d%s", cycle, cpl_cmd.op,
+               status, cpl_cmd.tag, cpl_cmd.sent_cycle, model.command_is_route(cpl_cmd.op) ?
+               {": ", key_str(make_key(cpl_cmd.family, cpl_cmd.vrf, cpl_cmd.len, cpl_cmd.addr))} :
+               "");
     if (status == ST_FULL && cpl_cmd.op == OP_INSERT)
       $display("[%0d] insert FULL: %s", cycle,
                key_str(make_key(cpl_cmd.family, cpl_cmd.vrf, cpl_cmd.len, cpl_cmd.addr)));
@@ -697,6 +708,9 @@ module wtn_tb_top #(
       value = (bank_owner[b] >= 0) ? {1'b1, 28'b0, 3'(bank_owner[b])} : 32'b0;
       write_ok(REG_OWNER_BASE + 12'(4 * b), value);
     end
+    foreach (model.class_banks[c]) model.class_banks[c].delete();
+    for (int b = 0; b < NUM_BANKS; b++)
+      if (bank_owner[b] >= 0) model.class_banks[bank_owner[b]].push_back(b);
     enable(1);
   endtask
 
@@ -985,6 +999,8 @@ module wtn_tb_top #(
              cover_result[1][1], cover_result[1][2]);
     $display("cover: searches with a command in flight %0d, stalled results %0d, stalled completions %0d",
              cover_inflight, cover_result_stalled, cover_cpl_stalled);
+    $display("cover: FULL refused by the overflow bound %0d, the row bounds %0d, the density figure %0d",
+             model.full_refused[0], model.full_refused[1], model.full_refused[2]);
     if (latency_samples > 0)
       $display("latency %0d to %0d cycles over %0d results", latency_min, latency_max,
                latency_samples);

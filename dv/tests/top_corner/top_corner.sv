@@ -2,9 +2,34 @@
 module top_corner;
   import wtn_tb_pkg::*;
 
+  // Each case names its full-size figures and their reduced counterparts
+`ifdef WTN_REDUCED
+`define WTN_SIZE(full, reduced) reduced
+`else
+`define WTN_SIZE(full, reduced) full
+`endif
 
   localparam int V4_CLASS = 0;
+  localparam int NH_MASK = (1 << NH_BITS) - 1;
 
+  // VRFs of the cases; the reduced table has four
+  localparam int VRF_OVERLAP = 1;
+  localparam int VRF_WRITES = 2;
+  localparam int VRF_EDGE = 3;
+  localparam int VRF_EMPTY = `WTN_SIZE(4, 0);
+  localparam int VRF_STATUS = `WTN_SIZE(6, 2);
+  localparam int VRF_OTHER = `WTN_SIZE(7, 3);
+  localparam int VRF_OVF = `WTN_SIZE(5, 0);
+  localparam int VRF_FLUSH = `WTN_SIZE(9, 1);
+  localparam int VRF_KEPT = `WTN_SIZE(10, 2);
+  localparam int MANY_VRFS = `WTN_SIZE(64, 4);
+  localparam int VRF_STEP = `WTN_SIZE(16, 1);
+
+`ifdef WTN_REDUCED
+  function automatic addr_t r8(int value);
+    return addr_t'(value) << (ADDR_BITS - 8);
+  endfunction
+`else
   function automatic addr_t v4(int a, int b, int c, int d);
     addr_t addr;
     addr = '0;
@@ -15,13 +40,14 @@ module top_corner;
   function automatic addr_t v6(bit [127:0] value);
     return addr_t'(value);
   endfunction
+`endif
 
   // Search and compare at once, with nothing else in flight
   task automatic probe(bit family, int vrf, addr_t addr, bit hit, int len, int nh);
     answer_t answer;
     tb_top_tests.h.wait_cmds();
     answer = tb_top_tests.h.model.lookup(family, vrf, addr);
-    if (answer.hit != hit || answer.len != len || answer.nh != nh)
+    if (answer.hit != hit || answer.len != len || answer.nh != (nh & NH_MASK))
       tb_top_tests.h.fail($sformatf("model disagrees with the hand-worked answer for vrf %0d %s: %p", vrf,
                        addr_str(family, addr), answer));
     tb_top_tests.h.search_now(family, vrf, addr);
@@ -44,55 +70,77 @@ module top_corner;
 
   // Expansion onto more-specific routes, then its deletion
   task automatic expansion_overlap();
-    tb_top_tests.h.insert(0, 1, 24, v4(10, 1, 2, 0), 101);
-    tb_top_tests.h.insert(0, 1, 23, v4(10, 1, 2, 0), 102);
-    tb_top_tests.h.insert(0, 1, 22, v4(10, 1, 0, 0), 103);
-    probe(0, 1, v4(10, 1, 2, 5), 1, 24, 101);
-    probe(0, 1, v4(10, 1, 3, 5), 1, 23, 102);
-    probe(0, 1, v4(10, 1, 1, 5), 1, 22, 103);
-    probe(0, 1, v4(10, 1, 4, 5), 0, 0, 0);
-    tb_top_tests.h.delete_route(0, 1, 22, v4(10, 1, 0, 0));
-    probe(0, 1, v4(10, 1, 1, 5), 0, 0, 0);
-    probe(0, 1, v4(10, 1, 2, 5), 1, 24, 101);
-    probe(0, 1, v4(10, 1, 3, 5), 1, 23, 102);
-    tb_top_tests.h.delete_route(0, 1, 23, v4(10, 1, 2, 0));
-    probe(0, 1, v4(10, 1, 3, 5), 0, 0, 0);
-    probe(0, 1, v4(10, 1, 2, 5), 1, 24, 101);
-    tb_top_tests.h.insert(0, 1, 16, v4(10, 1, 0, 0), 104);
-    probe(0, 1, v4(10, 1, 200, 1), 1, 16, 104);
-    probe(0, 1, v4(10, 1, 2, 1), 1, 24, 101);
-    tb_top_tests.h.delete_route(0, 1, 16, v4(10, 1, 0, 0));
-    probe(0, 1, v4(10, 1, 200, 1), 0, 0, 0);
+    localparam int LEAF = `WTN_SIZE(24, 6);
+    localparam int MID = `WTN_SIZE(23, 4);
+    localparam int SHORT = `WTN_SIZE(22, 3);
+    localparam int WIDE = `WTN_SIZE(16, 2);
+    addr_t in_leaf, in_mid, in_short, outside, in_wide;
+    in_leaf = `WTN_SIZE(v4(10, 1, 2, 5), r8('h49));
+    in_mid = `WTN_SIZE(v4(10, 1, 3, 5), r8('h4c));
+    in_short = `WTN_SIZE(v4(10, 1, 1, 5), r8('h50));
+    outside = `WTN_SIZE(v4(10, 1, 4, 5), r8('h60));
+    in_wide = `WTN_SIZE(v4(10, 1, 200, 1), r8('h70));
+    tb_top_tests.h.insert(0, VRF_OVERLAP, LEAF, `WTN_SIZE(v4(10, 1, 2, 0), r8('h48)), 101);
+    tb_top_tests.h.insert(0, VRF_OVERLAP, MID, `WTN_SIZE(v4(10, 1, 2, 0), r8('h40)), 102);
+    tb_top_tests.h.insert(0, VRF_OVERLAP, SHORT, `WTN_SIZE(v4(10, 1, 0, 0), r8('h40)), 103);
+    probe(0, VRF_OVERLAP, in_leaf, 1, LEAF, 101);
+    probe(0, VRF_OVERLAP, in_mid, 1, MID, 102);
+    probe(0, VRF_OVERLAP, in_short, 1, SHORT, 103);
+    probe(0, VRF_OVERLAP, outside, 0, 0, 0);
+    tb_top_tests.h.delete_route(0, VRF_OVERLAP, SHORT, `WTN_SIZE(v4(10, 1, 0, 0), r8('h40)));
+    probe(0, VRF_OVERLAP, in_short, 0, 0, 0);
+    probe(0, VRF_OVERLAP, in_leaf, 1, LEAF, 101);
+    probe(0, VRF_OVERLAP, in_mid, 1, MID, 102);
+    tb_top_tests.h.delete_route(0, VRF_OVERLAP, MID, `WTN_SIZE(v4(10, 1, 2, 0), r8('h40)));
+    probe(0, VRF_OVERLAP, in_mid, 0, 0, 0);
+    probe(0, VRF_OVERLAP, in_leaf, 1, LEAF, 101);
+    tb_top_tests.h.insert(0, VRF_OVERLAP, WIDE, `WTN_SIZE(v4(10, 1, 0, 0), r8('h40)), 104);
+    probe(0, VRF_OVERLAP, in_wide, 1, WIDE, 104);
+    probe(0, VRF_OVERLAP, in_leaf, 1, LEAF, 101);
+    tb_top_tests.h.delete_route(0, VRF_OVERLAP, WIDE, `WTN_SIZE(v4(10, 1, 0, 0), r8('h40)));
+    probe(0, VRF_OVERLAP, in_wide, 0, 0, 0);
   endtask
 
   // One prefix in many VRFs
   task automatic many_vrfs();
-    for (int vrf = 0; vrf < 64; vrf++) tb_top_tests.h.insert(0, vrf * 16, 24, v4(172, 16, 5, 0), 500 + vrf);
-    for (int vrf = 0; vrf < 64; vrf++) tb_top_tests.h.insert(1, vrf * 16, 48, v6(128'h2001_0db8_0005 << 80), 600 + vrf);
+    for (int vrf = 0; vrf < MANY_VRFS; vrf++)
+      tb_top_tests.h.insert(0, vrf * VRF_STEP, `WTN_SIZE(24, 6), `WTN_SIZE(v4(172, 16, 5, 0), r8('h9c)),
+                            500 + vrf);
+    for (int vrf = 0; vrf < MANY_VRFS; vrf++)
+      tb_top_tests.h.insert(1, vrf * VRF_STEP, `WTN_SIZE(48, 4),
+                            `WTN_SIZE(v6(128'h2001_0db8_0005 << 80), r8('ha0)), 600 + vrf);
     tb_top_tests.h.wait_cmds();
-    for (int vrf = 0; vrf < 64; vrf++) begin
-      tb_top_tests.h.search_now(0, vrf * 16, v4(172, 16, 5, vrf));
-      tb_top_tests.h.search_now(1, vrf * 16, v6(128'h2001_0db8_0005_0000_0000_0000_0000_0001 + vrf));
-      tb_top_tests.h.search_now(0, vrf * 16 + 1, v4(172, 16, 5, vrf));
+    for (int vrf = 0; vrf < MANY_VRFS; vrf++) begin
+      tb_top_tests.h.search_now(0, vrf * VRF_STEP, `WTN_SIZE(v4(172, 16, 5, vrf), r8('h9c + vrf % 4)));
+      tb_top_tests.h.search_now(1, vrf * VRF_STEP,
+                                `WTN_SIZE(v6(128'h2001_0db8_0005_0000_0000_0000_0000_0001 + vrf),
+                                          r8('ha1 + vrf)));
+      tb_top_tests.h.search_now(0, (vrf * VRF_STEP + 1) % VRFS,
+                                `WTN_SIZE(v4(172, 16, 5, vrf), r8('h9c + vrf % 4)));
     end
     tb_top_tests.h.wait_results();
   endtask
 
   // Searches in the cycles a route's slot is rewritten
   task automatic search_during_writes();
+    localparam int LEAF = `WTN_SIZE(24, 6);
+    localparam int SHORT = `WTN_SIZE(22, 4);
     addr_t addr;
-    addr = v4(10, 77, 7, 0);
+    addr = `WTN_SIZE(v4(10, 77, 7, 0), r8('h34));
     for (int i = 0; i < 40; i++) begin
       case (i % 4)
-        0: tb_top_tests.h.insert(0, 2, 24, addr, 700 + i);
-        1: tb_top_tests.h.modify(0, 2, 24, addr, 800 + i);
-        2: tb_top_tests.h.insert(0, 2, 22, addr, 900 + i);
+        0: tb_top_tests.h.insert(0, VRF_WRITES, LEAF, addr, 700 + i);
+        1: tb_top_tests.h.modify(0, VRF_WRITES, LEAF, addr, 800 + i);
+        2: tb_top_tests.h.insert(0, VRF_WRITES, SHORT, addr, 900 + i);
         default: begin
-          tb_top_tests.h.delete_route(0, 2, 24, addr);
-          tb_top_tests.h.delete_route(0, 2, 22, addr);
+          tb_top_tests.h.delete_route(0, VRF_WRITES, LEAF, addr);
+          tb_top_tests.h.delete_route(0, VRF_WRITES, SHORT, addr);
         end
       endcase
-      repeat (60) tb_top_tests.h.search_now(0, 2, addr | addr_t'($urandom_range(255)) << (ADDR_BITS - 32));
+      repeat (60)
+        tb_top_tests.h.search_now(0, VRF_WRITES, addr | `WTN_SIZE(
+                                  addr_t'($urandom_range(255)) << (ADDR_BITS - 32),
+                                  r8($urandom_range(15))));
       tb_top_tests.h.wait_cmds();
     end
     tb_top_tests.h.wait_results();
@@ -100,105 +148,133 @@ module top_corner;
 
   // /0, /32 and /128 routes, and both defaults in one VRF
   task automatic edge_lengths();
-    tb_top_tests.h.insert(0, 3, 32, v4(192, 0, 2, 1), 321);
-    tb_top_tests.h.insert(1, 3, 128, v6(128'h2001_0db8_0000_0000_0000_0000_0000_0001), 1281);
-    tb_top_tests.h.insert(1, 3, 127, v6(128'h2001_0db8_0000_0000_0000_0000_0000_0000), 1271);
-    probe(0, 3, v4(192, 0, 2, 1), 1, 32, 321);
-    probe(0, 3, v4(192, 0, 2, 2), 0, 0, 0);
-    probe(1, 3, v6(128'h2001_0db8_0000_0000_0000_0000_0000_0001), 1, 128, 1281);
-    probe(1, 3, v6(128'h2001_0db8_0000_0000_0000_0000_0000_0000), 1, 127, 1271);
-    probe(1, 3, v6(128'h2001_0db8_0000_0000_0000_0000_0000_0002), 0, 0, 0);
-    tb_top_tests.h.insert(0, 3, 0, '0, 30);
-    probe(1, 3, v6(128'h2001_0db8_0000_0000_0000_0000_0000_0002), 0, 0, 0);
-    tb_top_tests.h.insert(1, 3, 0, '0, 31);
-    probe(0, 3, v4(192, 0, 2, 2), 1, 0, 30);
-    probe(1, 3, v6(128'h2001_0db8_0000_0000_0000_0000_0000_0002), 1, 0, 31);
-    probe(1, 3, v6(128'h2001_0db8_0000_0000_0000_0000_0000_0001), 1, 128, 1281);
-    tb_top_tests.h.insert(0, 3, 0, '0, 32);
+    addr_t host4, other4, host6, net6, other6, far6;
+    host4 = `WTN_SIZE(v4(192, 0, 2, 1), r8('hc1));
+    other4 = `WTN_SIZE(v4(192, 0, 2, 2), r8('hc2));
+    host6 = `WTN_SIZE(v6(128'h2001_0db8_0000_0000_0000_0000_0000_0001), r8('h21));
+    net6 = `WTN_SIZE(v6(128'h2001_0db8_0000_0000_0000_0000_0000_0000), r8('h20));
+    other6 = `WTN_SIZE(v6(128'h2001_0db8_0000_0000_0000_0000_0000_0002), r8('h22));
+    far6 = `WTN_SIZE(v6(128'h3000 << 112), r8('h30));
+    tb_top_tests.h.insert(0, VRF_EDGE, V4_BITS, host4, 321);
+    tb_top_tests.h.insert(1, VRF_EDGE, V6_BITS, host6, 1281);
+    tb_top_tests.h.insert(1, VRF_EDGE, V6_BITS - 1, net6, 1271);
+    probe(0, VRF_EDGE, host4, 1, V4_BITS, 321);
+    probe(0, VRF_EDGE, other4, 0, 0, 0);
+    probe(1, VRF_EDGE, host6, 1, V6_BITS, 1281);
+    probe(1, VRF_EDGE, net6, 1, V6_BITS - 1, 1271);
+    probe(1, VRF_EDGE, other6, 0, 0, 0);
+    tb_top_tests.h.insert(0, VRF_EDGE, 0, '0, 30);
+    probe(1, VRF_EDGE, other6, 0, 0, 0);
+    tb_top_tests.h.insert(1, VRF_EDGE, 0, '0, 31);
+    probe(0, VRF_EDGE, other4, 1, 0, 30);
+    probe(1, VRF_EDGE, other6, 1, 0, 31);
+    probe(1, VRF_EDGE, host6, 1, V6_BITS, 1281);
+    tb_top_tests.h.insert(0, VRF_EDGE, 0, '0, 32);
     expect_status(ST_EXISTS);
-    tb_top_tests.h.modify(1, 3, 0, '0, 33);
-    probe(1, 3, v6(128'h3000 << 112), 1, 0, 33);
-    tb_top_tests.h.delete_route(0, 3, 0, '0);
-    probe(0, 3, v4(192, 0, 2, 2), 0, 0, 0);
-    probe(1, 3, v6(128'h3000 << 112), 1, 0, 33);
-    tb_top_tests.h.delete_route(0, 3, 0, '0);
+    tb_top_tests.h.modify(1, VRF_EDGE, 0, '0, 33);
+    probe(1, VRF_EDGE, far6, 1, 0, 33);
+    tb_top_tests.h.delete_route(0, VRF_EDGE, 0, '0);
+    probe(0, VRF_EDGE, other4, 0, 0, 0);
+    probe(1, VRF_EDGE, far6, 1, 0, 33);
+    tb_top_tests.h.delete_route(0, VRF_EDGE, 0, '0);
     expect_status(ST_NOT_FOUND);
-    probe(0, 4, v4(192, 0, 2, 1), 0, 0, 0);
+    probe(0, VRF_EMPTY, host4, 0, 0, 0);
   endtask
 
-  // Overflow store filled by lengths no class covers
+  // Overflow store filled by lengths no class covers. A class route of the
+  // reduced table may have spilled there too, so statuses that depend on
+  // where it went are left to the scoreboard.
   task automatic overflow_full();
+    localparam bit FAMILY = `WTN_SIZE(0, 1);
+    localparam int LEN = `WTN_SIZE(12, 8);
     logic [31:0] count;
     int first_free;
+    key_t key;
     first_free = tb_top_tests.h.model.ovf_routes;
-    for (int i = first_free; i < OVF_DEPTH; i++) tb_top_tests.h.insert(0, 5, 12, v4(i, 16, 0, 0), 1200 + i);
+    for (int i = first_free; i < OVF_DEPTH; i++)
+      tb_top_tests.h.insert(FAMILY, VRF_OVF, LEN, `WTN_SIZE(v4(i, 16, 0, 0), r8(i)), 1200 + i);
     tb_top_tests.h.wait_cmds();
     tb_top_tests.h.read_ok(REG_OVF_COUNT, count);
     if (count != OVF_DEPTH) tb_top_tests.h.fail($sformatf("OVF_COUNT %0d with the store full", count));
-    tb_top_tests.h.insert(0, 5, 12, v4(250, 16, 0, 0), 1);
+    tb_top_tests.h.insert(FAMILY, VRF_OVF, LEN, `WTN_SIZE(v4(250, 16, 0, 0), r8(250)), 1);
     expect_status(ST_FULL);
-    tb_top_tests.h.insert(0, 5, 20, v4(9, 9, 0, 0), 2);
-    tb_top_tests.h.insert(0, 5, 24, v4(9, 9, 9, 0), 3);
-    expect_status(ST_OK);
-    for (int i = first_free; i < OVF_DEPTH; i++) tb_top_tests.h.search_now(0, 5, v4(i, 16 + i % 16, 1, 1));
-    tb_top_tests.h.search_now(0, 5, v4(250, 16, 0, 1));
+    tb_top_tests.h.insert(0, VRF_OVF, `WTN_SIZE(20, 4), `WTN_SIZE(v4(9, 9, 0, 0), r8('h90)), 2);
+    tb_top_tests.h.wait_cmds();
+    key = make_key(0, VRF_OVF, `WTN_SIZE(24, 6), `WTN_SIZE(v4(9, 9, 9, 0), r8('h94)));
+    tb_top_tests.h.insert(0, VRF_OVF, key_len(key), key_addr(key), 3);
+    if (tb_top_tests.h.model.room_certain(key)) expect_status(ST_OK);
+    for (int i = first_free; i < OVF_DEPTH; i++)
+      tb_top_tests.h.search_now(FAMILY, VRF_OVF, `WTN_SIZE(v4(i, 16 + i % 16, 1, 1), r8(i)));
+    tb_top_tests.h.search_now(FAMILY, VRF_OVF, `WTN_SIZE(v4(250, 16, 0, 1), r8(250)));
     tb_top_tests.h.wait_results();
-    tb_top_tests.h.delete_route(0, 5, 12, v4(first_free, 16, 0, 0));
+    key = make_key(FAMILY, VRF_OVF, LEN, `WTN_SIZE(v4(first_free, 16, 0, 0), r8(first_free)));
+    if (!tb_top_tests.h.model.present(key)) return;
+    tb_top_tests.h.delete_route(FAMILY, VRF_OVF, LEN, key_addr(key));
     expect_status(ST_OK);
-    tb_top_tests.h.insert(0, 5, 12, v4(250, 16, 0, 0), 4);
+    tb_top_tests.h.insert(FAMILY, VRF_OVF, LEN, `WTN_SIZE(v4(250, 16, 0, 0), r8(250)), 4);
     expect_status(ST_OK);
-    probe(0, 5, v4(250, 16, 3, 3), 1, 12, 4);
+    probe(FAMILY, VRF_OVF, `WTN_SIZE(v4(250, 16, 3, 3), r8(250)), 1, LEN, 4);
   endtask
 
   // Status codes
   task automatic status_codes();
+    localparam int LEAF = `WTN_SIZE(24, 6);
+    localparam int V6_LEAF = `WTN_SIZE(48, 4);
     cmd_t cmd;
-    tb_top_tests.h.insert(0, 6, 24, v4(10, 6, 6, 0), 66);
+    addr_t route, same, within_route, other, other_in, spare, wide6;
+    route = `WTN_SIZE(v4(10, 6, 6, 0), r8('h18));
+    same = `WTN_SIZE(v4(10, 6, 6, 9), r8('h19));
+    within_route = `WTN_SIZE(v4(10, 6, 6, 1), r8('h19));
+    other = `WTN_SIZE(v4(10, 6, 7, 0), r8('h1c));
+    other_in = `WTN_SIZE(v4(10, 6, 7, 1), r8('h1d));
+    spare = `WTN_SIZE(v4(10, 6, 8, 0), r8('h20));
+    wide6 = `WTN_SIZE(v6(128'h2001 << 112), r8('h20));
+    tb_top_tests.h.insert(0, VRF_STATUS, LEAF, route, 66);
     expect_status(ST_OK);
-    tb_top_tests.h.insert(0, 6, 24, v4(10, 6, 6, 9), 67);
+    tb_top_tests.h.insert(0, VRF_STATUS, LEAF, same, 67);
     expect_status(ST_EXISTS);
-    tb_top_tests.h.delete_route(0, 6, 25, v4(10, 6, 6, 0));
+    tb_top_tests.h.delete_route(0, VRF_STATUS, LEAF + 1, route);
     expect_status(ST_NOT_FOUND);
-    tb_top_tests.h.modify(0, 7, 24, v4(10, 6, 6, 0), 5);
+    tb_top_tests.h.modify(0, VRF_OTHER, LEAF, route, 5);
     expect_status(ST_NOT_FOUND);
-    tb_top_tests.h.modify(0, 6, 24, v4(10, 6, 6, 0), 68);
+    tb_top_tests.h.modify(0, VRF_STATUS, LEAF, route, 68);
     expect_status(ST_OK);
-    probe(0, 6, v4(10, 6, 6, 1), 1, 24, 68);
+    probe(0, VRF_STATUS, within_route, 1, LEAF, 68);
 
     // Unknown opcodes
     for (int op = 7; op < 16; op++) begin
-      cmd = route_cmd(OP_INSERT, 0, 6, 24, v4(10, 6, 7, 0), 1, tb_top_tests.h.next_tag());
+      cmd = route_cmd(OP_INSERT, 0, VRF_STATUS, LEAF, other, 1, tb_top_tests.h.next_tag());
       cmd.beats[0][63:60] = 4'(op);
       send_bad(cmd);
     end
-    cmd = route_cmd(OP_DELETE, 0, 6, 24, v4(10, 6, 6, 0), 1, tb_top_tests.h.next_tag());
+    cmd = route_cmd(OP_DELETE, 0, VRF_STATUS, LEAF, route, 1, tb_top_tests.h.next_tag());
     cmd.beats[0][63:60] = 0;
     send_bad(cmd);
 
     // Early and late tlast
-    cmd = route_cmd(OP_INSERT, 0, 6, 24, v4(10, 6, 7, 0), 1, tb_top_tests.h.next_tag());
+    cmd = route_cmd(OP_INSERT, 0, VRF_STATUS, LEAF, other, 1, tb_top_tests.h.next_tag());
     void'(cmd.beats.pop_back());
     send_bad(cmd);
-    cmd = route_cmd(OP_INSERT, 1, 6, 48, v6(128'h2001 << 112), 1, tb_top_tests.h.next_tag());
+    cmd = route_cmd(OP_INSERT, 1, VRF_STATUS, V6_LEAF, wide6, 1, tb_top_tests.h.next_tag());
     void'(cmd.beats.pop_back());
     void'(cmd.beats.pop_back());
     send_bad(cmd);
-    cmd = route_cmd(OP_DELETE, 0, 6, 24, v4(10, 6, 6, 0), 1, tb_top_tests.h.next_tag());
+    cmd = route_cmd(OP_DELETE, 0, VRF_STATUS, LEAF, route, 1, tb_top_tests.h.next_tag());
     cmd.beats.push_back('1);
     send_bad(cmd);
-    cmd = route_cmd(OP_INSERT, 0, 6, 24, v4(10, 6, 7, 0), 1, tb_top_tests.h.next_tag());
+    cmd = route_cmd(OP_INSERT, 0, VRF_STATUS, LEAF, other, 1, tb_top_tests.h.next_tag());
     cmd.beats.push_back(0);
     cmd.beats.push_back(0);
     send_bad(cmd);
-    cmd = flush_cmd(6, tb_top_tests.h.next_tag());
+    cmd = flush_cmd(VRF_STATUS, tb_top_tests.h.next_tag());
     cmd.beats.push_back(0);
     send_bad(cmd);
 
     // Lengths, VRF and locations out of range
-    send_bad(route_cmd(OP_INSERT, 0, 6, 33, v4(10, 6, 7, 0), 1, tb_top_tests.h.next_tag()));
-    send_bad(route_cmd(OP_DELETE, 0, 6, 40, v4(10, 6, 6, 0), 1, tb_top_tests.h.next_tag()));
-    send_bad(route_cmd(OP_INSERT, 1, 6, 129, v6(128'h2001 << 112), 1, tb_top_tests.h.next_tag()));
-    send_bad(route_cmd(OP_INSERT, 0, VRFS, 24, v4(10, 6, 7, 0), 1, tb_top_tests.h.next_tag()));
+    send_bad(route_cmd(OP_INSERT, 0, VRF_STATUS, 33, other, 1, tb_top_tests.h.next_tag()));
+    send_bad(route_cmd(OP_DELETE, 0, VRF_STATUS, 40, route, 1, tb_top_tests.h.next_tag()));
+    send_bad(route_cmd(OP_INSERT, 1, VRF_STATUS, 129, wide6, 1, tb_top_tests.h.next_tag()));
+    send_bad(route_cmd(OP_INSERT, 0, VRFS, LEAF, other, 1, tb_top_tests.h.next_tag()));
     send_bad(flush_cmd(VRFS + 3, tb_top_tests.h.next_tag()));
     begin
       beat_t data[3];
@@ -210,19 +286,19 @@ module top_corner;
       send_bad(slot_cmd(OP_WRITE_SLOT, 0, NUM_BANKS + 1, 0, 0, data, tb_top_tests.h.next_tag()));
       send_bad(slot_cmd(OP_WRITE_SLOT, 1, 0, OVF_DEPTH + 5, 0, data, tb_top_tests.h.next_tag()));
     end
-    probe(0, 6, v4(10, 6, 6, 1), 1, 24, 68);
-    probe(0, 6, v4(10, 6, 7, 1), 0, 0, 0);
+    probe(0, VRF_STATUS, within_route, 1, LEAF, 68);
+    probe(0, VRF_STATUS, other_in, 0, 0, 0);
 
     // Disabled: well-formed commands complete DISABLED, malformed ones BAD_COMMAND
     tb_top_tests.h.disable_engine();
-    tb_top_tests.h.insert(0, 6, 24, v4(10, 6, 8, 0), 1);
+    tb_top_tests.h.insert(0, VRF_STATUS, LEAF, spare, 1);
     expect_status(ST_DISABLED);
-    tb_top_tests.h.delete_route(0, 6, 24, v4(10, 6, 6, 0));
+    tb_top_tests.h.delete_route(0, VRF_STATUS, LEAF, route);
     expect_status(ST_DISABLED);
-    send_bad(route_cmd(OP_INSERT, 0, 6, 33, v4(10, 6, 7, 0), 1, tb_top_tests.h.next_tag()));
-    probe(0, 6, v4(10, 6, 6, 1), 0, 0, 0);
+    send_bad(route_cmd(OP_INSERT, 0, VRF_STATUS, 33, other, 1, tb_top_tests.h.next_tag()));
+    probe(0, VRF_STATUS, within_route, 0, 0, 0);
     tb_top_tests.h.enable(0);
-    probe(0, 6, v4(10, 6, 6, 1), 1, 24, 68);
+    probe(0, VRF_STATUS, within_route, 1, LEAF, 68);
   endtask
 
   // Read-slot and write-slot against the backdoor
@@ -233,8 +309,22 @@ module top_corner;
     bit [ROW_BITS-1:0] row;
     bit [SLOT_BITS-1:0] slot;
     place_t places[$];
-    key = make_key(0, 6, 24, v4(10, 6, 6, 0));
+    addr_t within_route;
+    key = make_key(0, VRF_STATUS, `WTN_SIZE(24, 6), `WTN_SIZE(v4(10, 6, 6, 0), r8('h18)));
     tb_top_tests.h.find_route(key, places);
+
+    // That route may have gone to the reduced overflow store; any placed
+    // one-copy IPv4 route will do there
+`ifdef WTN_REDUCED
+    foreach (tb_top_tests.h.model.route_list[i]) begin
+      if (places.size() == 1) break;
+      key = tb_top_tests.h.model.route_list[i];
+      if (key_family(key) || tb_top_tests.h.model.copies(0, key_len(key)) != 1) continue;
+      tb_top_tests.h.find_route(key, places);
+    end
+`endif
+    do within_route = addr_in(key_addr(key), key_len(key), 0);
+    while (tb_top_tests.h.model.lookup(0, key_vrf(key), within_route).len != key_len(key));
     if (places.size() != 1) begin
       tb_top_tests.h.fail($sformatf("backdoor found %0d copies of %s", places.size(), key_str(key)));
       return;
@@ -255,8 +345,8 @@ module top_corner;
     tb_top_tests.h.send(slot_cmd(OP_WRITE_SLOT, 0, places[0].bank, places[0].set, places[0].way, data,
                     tb_top_tests.h.next_tag()));
     expect_status(ST_OK);
-    tb_top_tests.h.model.routes[key] = 4242;
-    probe(0, 6, v4(10, 6, 6, 1), 1, 24, 4242);
+    tb_top_tests.h.model.routes[key] = 4242 & NH_MASK;
+    probe(0, key_vrf(key), within_route, 1, key_len(key), 4242);
     tb_top_tests.h.bd_read_row(places[0].bank, places[0].set, row);
     if (row[places[0].way*SLOT_BITS+:64] != data[0])
       tb_top_tests.h.fail("WRITE_SLOT data not in the RAM");
@@ -265,7 +355,8 @@ module top_corner;
                     tb_top_tests.h.next_tag()));
     expect_status(ST_OK);
     tb_top_tests.h.model.remove(key);
-    probe(0, 6, v4(10, 6, 6, 1), 0, 0, 0);
+    tb_top_tests.h.search_now(0, key_vrf(key), within_route);
+    tb_top_tests.h.wait_results();
 
     // Overflow entries: every valid one is a model route
     for (int i = 0; i < OVF_DEPTH; i++) begin
@@ -290,28 +381,42 @@ module top_corner;
 
   // Flush one VRF with searches running
   task automatic flush_vrf();
-    for (int i = 0; i < 40; i++) tb_top_tests.h.insert(0, 9, 24, v4(20, i, 1, 0), 900 + i);
-    for (int i = 0; i < 10; i++) tb_top_tests.h.insert(1, 9, 56, v6((128'h2001_0db8 << 96) | (128'(i) << 100)), 950 + i);
-    tb_top_tests.h.insert(0, 9, 10, v4(44, 0, 0, 0), 960);
-    tb_top_tests.h.insert(0, 9, 0, '0, 961);
-    tb_top_tests.h.insert(1, 9, 0, '0, 962);
-    tb_top_tests.h.insert(0, 10, 24, v4(20, 1, 1, 0), 970);
+    localparam int LEAF = `WTN_SIZE(24, 6);
+    key_t kept;
+    for (int i = 0; i < `WTN_SIZE(40, 10); i++)
+      tb_top_tests.h.insert(0, VRF_FLUSH, LEAF, `WTN_SIZE(v4(20, i, 1, 0), r8(i << 2)), 900 + i);
+    for (int i = 0; i < `WTN_SIZE(10, 3); i++)
+      tb_top_tests.h.insert(1, VRF_FLUSH, `WTN_SIZE(56, 4),
+                            `WTN_SIZE(v6((128'h2001_0db8 << 96) | (128'(i) << 100)), r8(i << 4)),
+                            950 + i);
+    tb_top_tests.h.insert(0, VRF_FLUSH, `WTN_SIZE(10, 2), `WTN_SIZE(v4(44, 0, 0, 0), r8('hc0)), 960);
+    tb_top_tests.h.insert(0, VRF_FLUSH, 0, '0, 961);
+    tb_top_tests.h.insert(1, VRF_FLUSH, 0, '0, 962);
+    kept = make_key(0, VRF_KEPT, LEAF, `WTN_SIZE(v4(20, 1, 1, 0), r8('h04)));
+    tb_top_tests.h.insert(0, VRF_KEPT, LEAF, key_addr(kept), 970);
     tb_top_tests.h.wait_cmds();
-    tb_top_tests.h.search_vrf_max = 10;
+    tb_top_tests.h.search_vrf_max = VRF_KEPT;
     tb_top_tests.h.search_rate = 60;
-    tb_top_tests.h.send(flush_cmd(9, tb_top_tests.h.next_tag()));
+    tb_top_tests.h.send(flush_cmd(VRF_FLUSH, tb_top_tests.h.next_tag()));
     expect_status(ST_OK);
     tb_top_tests.h.search_rate = 0;
-    probe(0, 9, v4(20, 1, 1, 1), 0, 0, 0);
-    probe(1, 9, v6(128'h2001_0db8 << 96), 0, 0, 0);
-    probe(0, 9, v4(44, 0, 0, 1), 0, 0, 0);
-    probe(0, 10, v4(20, 1, 1, 1), 1, 24, 970);
+    probe(0, VRF_FLUSH, `WTN_SIZE(v4(20, 1, 1, 1), r8('h05)), 0, 0, 0);
+    probe(1, VRF_FLUSH, `WTN_SIZE(v6(128'h2001_0db8 << 96), r8('h00)), 0, 0, 0);
+    probe(0, VRF_FLUSH, `WTN_SIZE(v4(44, 0, 0, 1), r8('hc1)), 0, 0, 0);
+    if (tb_top_tests.h.model.present(kept))
+      probe(0, VRF_KEPT, `WTN_SIZE(v4(20, 1, 1, 1), r8('h05)), 1, LEAF, 970);
   endtask
 
   initial if ($test$plusargs("top_corner")) begin
     tb_top_tests.h.max_cycles = 2_000_000;
     tb_top_tests.h.start();
 
+`ifdef WTN_REDUCED
+    tb_top_tests.h.model.set_class(0, 2, 8, 5, 1);
+    tb_top_tests.h.model.set_class(4, 2, 4, 4, 1);
+    tb_top_tests.h.own(0, 1, 0);
+    tb_top_tests.h.own(1, 1, 4);
+`else
     tb_top_tests.h.model.set_class(0, 16, 24, 24, 2);
     tb_top_tests.h.model.set_class(1, 25, 32, 25, 2);
     tb_top_tests.h.model.set_class(4, 24, 64, 32, 3);
@@ -320,9 +425,10 @@ module top_corner;
     tb_top_tests.h.own(2, 2, 1);
     tb_top_tests.h.own(4, 3, 4);
     tb_top_tests.h.own(7, 4, 5);
+`endif
     tb_top_tests.h.configure();
     tb_top_tests.h.search_v6_pct = 30;
-    tb_top_tests.h.search_vrf_max = 8;
+    tb_top_tests.h.search_vrf_max = `WTN_SIZE(8, VRFS - 1);
 
     expansion_overlap();
     many_vrfs();
@@ -338,3 +444,5 @@ module top_corner;
     tb_top_tests.h.finish();
   end
 endmodule
+
+`undef WTN_SIZE

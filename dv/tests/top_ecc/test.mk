@@ -4,3 +4,10 @@ top_ecc_SRCS   = $(TOP_TESTS_SRCS)
 top_ecc_FLAGS :=
 top_ecc_BUILD := top_tests
 top_ecc_ARGS  := +top_ecc
+
+TESTS += top_ecc_reduced
+top_ecc_reduced_TOP   := tb_top_tests
+top_ecc_reduced_SRCS   = $(TOP_TESTS_SRCS)
+top_ecc_reduced_FLAGS  = $(TOP_TESTS_REDUCED_FLAGS)
+top_ecc_reduced_BUILD  = $(TOP_TESTS_REDUCED_BUILD)
+top_ecc_reduced_ARGS  := +top_ecc

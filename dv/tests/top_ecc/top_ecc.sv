@@ -2,8 +2,18 @@
 module top_ecc;
   import wtn_tb_pkg::*;
 
-
   localparam int REPAIR_BOUND = 4096;
+
+  // Route lengths: leaves, longer IPv4 routes and IPv6 routes
+`ifdef WTN_REDUCED
+  localparam int LEAF = 6;
+  localparam int LONG = 7;
+  localparam int V6_LEN = 4;
+`else
+  localparam int LEAF = 24;
+  localparam int LONG = 28;
+  localparam int V6_LEN = 48;
+`endif
 
   typedef struct {
     bit is_default;
@@ -13,6 +23,8 @@ module top_ecc;
     int way;
     bit [ROW_BITS-1:0] clean_row;
     bit [DEF_BITS-1:0] clean_def;
+    bit [ROW_BITS-1:0] faulty_row;
+    bit [DEF_BITS-1:0] faulty_def;
     int injected;
     int fixed;
     int flag_index;
@@ -50,6 +62,7 @@ module top_ecc;
     if (bits > 1) row[fault.way*SLOT_BITS+(first+1+$urandom_range(SLOT_BITS-2))%SLOT_BITS] ^= 1'b1;
     @(negedge tb_top_tests.h.clk);
     tb_top_tests.h.bd_write_row(fault.bank, fault.set, row);
+    fault.faulty_row = row;
     fault.injected = tb_top_tests.h.cycle;
     fault.fixed = -1;
     fault.flag_index = tb_top_tests.h.flag_blocks.size();
@@ -77,6 +90,7 @@ module top_ecc;
     if (bits > 1) entry[(first + 1 + $urandom_range(DEF_BITS - 2)) % DEF_BITS] ^= 1'b1;
     @(negedge tb_top_tests.h.clk);
     tb_top_tests.h.bd_write_def(family, vrf, entry);
+    fault.faulty_def = entry;
     fault.injected = tb_top_tests.h.cycle;
     fault.fixed = -1;
     fault.flag_index = tb_top_tests.h.flag_blocks.size();
@@ -118,6 +132,37 @@ module top_ecc;
     end while (open);
   endtask
 
+  // The flag is needed until the command that rewrites a poisoned slot or
+  // entry writes it, which comes before its completion, so the backdoor
+  // watches for that write
+  task automatic wait_rewrite(int index);
+    bit changed;
+    int start;
+    start = tb_top_tests.h.cycle;
+    do begin
+      @(negedge tb_top_tests.h.clk);
+      if (faults[index].is_default) begin
+        bit [DEF_BITS-1:0] entry;
+        tb_top_tests.h.bd_read_def(faults[index].family, faults[index].set, entry);
+        changed = entry != faults[index].faulty_def;
+      end else begin
+        bit [ROW_BITS-1:0] row;
+        tb_top_tests.h.bd_read_row(faults[index].bank, faults[index].set, row);
+        changed = row[faults[index].way*SLOT_BITS+:SLOT_BITS] !=
+            faults[index].faulty_row[faults[index].way*SLOT_BITS+:SLOT_BITS];
+      end
+    end while (!changed && tb_top_tests.h.cycle - start < 20_000);
+    if (!changed) tb_top_tests.h.fail("poisoned slot or entry never rewritten");
+    tb_top_tests.h.flag_fixed[faults[index].flag_index] = tb_top_tests.h.cycle;
+  endtask
+
+  // Allow the flag before the first flip. A search accepted a few cycles
+  // before a flip still reads the row after it, so wait out the pipeline.
+  task automatic arm(int mode);
+    tb_top_tests.h.ecc_mode = mode;
+    repeat (RESULT_LATENCY + 4) @(posedge tb_top_tests.h.clk);
+  endtask
+
   // Drain with the background searches paused, because wait_results cannot
   // end while they keep s_search_valid high
   task automatic clear_faults();
@@ -127,13 +172,18 @@ module top_ecc;
     tb_top_tests.h.flag_fixed.delete();
   endtask
 
-  // Random committed route of one family and length range
-  function automatic key_t pick(bit family, int min_len, int max_len);
-    key_t key;
-    do key = tb_top_tests.h.model.random_route();
-    while (key_family(key) != family || key_len(key) < min_len || key_len(key) > max_len);
-    return key;
-  endfunction
+  // Random committed route of one family and length range that has a copy
+  // in the banks, since a route may also sit in the overflow store
+  task automatic pick(bit family, int min_len, int max_len, output key_t key);
+    place_t places[$];
+    for (int tries = 0; tries < 10000; tries++) begin
+      key = tb_top_tests.h.model.random_route();
+      if (key_family(key) != family || key_len(key) < min_len || key_len(key) > max_len) continue;
+      tb_top_tests.h.find_route(key, places);
+      if (places.size() > 0) return;
+    end
+    $fatal(1, "TEST FAILED: no placed route of family %0d, /%0d to /%0d", family, min_len, max_len);
+  endtask
 
   task automatic expect_fault(int bank, int set, int way);
     logic [31:0] stat, head;
@@ -157,19 +207,26 @@ module top_ecc;
     tb_top_tests.h.max_cycles = 200_000;
     tb_top_tests.h.start();
 
+`ifdef WTN_REDUCED
+    tb_top_tests.h.model.set_class(0, 2, 8, 5, 1);
+    tb_top_tests.h.model.set_class(4, 2, 4, 4, 1);
+    tb_top_tests.h.own(0, 1, 0);
+    tb_top_tests.h.own(1, 1, 4);
+`else
     tb_top_tests.h.model.set_class(0, 16, 24, 24, 2);
     tb_top_tests.h.model.set_class(1, 25, 32, 25, 2);
     tb_top_tests.h.model.set_class(4, 24, 64, 32, 3);
     tb_top_tests.h.own(0, 2, 0);
     tb_top_tests.h.own(2, 2, 1);
     tb_top_tests.h.own(4, 3, 4);
+`endif
     tb_top_tests.h.configure();
     tb_top_tests.h.insert(0, 0, 0, '0, 100);
     tb_top_tests.h.insert(1, 0, 0, '0, 101);
     for (int i = 0; i < 400; i++) begin
-      tb_top_tests.h.insert(0, $urandom_range(1), 24, random_addr(0), $urandom);
-      if (i % 4 == 0) tb_top_tests.h.insert(0, $urandom_range(1), 28, random_addr(0), $urandom);
-      if (i % 4 == 1) tb_top_tests.h.insert(1, $urandom_range(1), 48, random_addr(1), $urandom);
+      tb_top_tests.h.insert(0, $urandom_range(1), LEAF, random_addr(0), $urandom);
+      if (i % 4 == 0) tb_top_tests.h.insert(0, $urandom_range(1), LONG, random_addr(0), $urandom);
+      if (i % 4 == 1) tb_top_tests.h.insert(1, $urandom_range(1), V6_LEN, random_addr(1), $urandom);
       if (tb_top_tests.h.cmd_queue.size() > 8) tb_top_tests.h.wait_cmds();
     end
     tb_top_tests.h.wait_cmds();
@@ -180,12 +237,20 @@ module top_ecc;
     repeat (500) @(posedge tb_top_tests.h.clk);
 
     // Single-bit flips, one at a time, then several in one bank and across banks
-    tb_top_tests.h.ecc_mode = 1;
+    arm(1);
     for (int i = 0; i < 6; i++) begin
-      flip_route(pick(i % 3 == 2, i % 3 == 1 ? 25 : 24, i % 3 == 0 ? 24 : 64), 1);
+      case (i % 3)
+        0: pick(0, LEAF, LEAF, key);
+        1: pick(0, LEAF + 1, V4_BITS, key);
+        default: pick(1, 1, V6_BITS, key);
+      endcase
+      flip_route(key, 1);
       wait_repairs();
     end
-    for (int i = 0; i < 12; i++) flip_route(pick(0, 24, 28), 1);
+    for (int i = 0; i < 12; i++) begin
+      pick(0, LEAF, LONG, key);
+      flip_route(key, 1);
+    end
     flip_default(0, 0, 1);
     flip_default(1, 1, 1);
     wait_repairs();
@@ -202,15 +267,18 @@ module top_ecc;
       place_t places[$];
       bit [ROW_BITS-1:0] row;
       beat_t data[3];
-      key = pick(0, 24, 24);
+      pick(0, LEAF, LEAF, key);
       tb_top_tests.h.find_route(key, places);
-      tb_top_tests.h.ecc_mode = 2;
+
+      // A poisoned slot takes no new entry, so the model's row bounds no longer hold
+      arm(2);
+      tb_top_tests.h.model.rows_known = 0;
       tb_top_tests.h.bd_read_row(places[0].bank, places[0].set, row);
       data = '{row[places[0].way*SLOT_BITS+:64], 0, 0};
       flip_route(key, 2);
       for (int i = 0; i < 50; i++) begin
-        tb_top_tests.h.insert(0, 1, 24, random_addr(0), $urandom);
-        repeat (4) tb_top_tests.h.search_now(0, key_vrf(key), addr_in(key_addr(key), 24, 0));
+        tb_top_tests.h.insert(0, 1, LEAF, random_addr(0), $urandom);
+        repeat (4) tb_top_tests.h.search_now(0, key_vrf(key), addr_in(key_addr(key), LEAF, 0));
       end
       tb_top_tests.h.wait_cmds();
       expect_fault(places[0].bank, places[0].set, places[0].way);
@@ -223,25 +291,25 @@ module top_ecc;
         tb_top_tests.h.fail("poisoned slot was rewritten by repair");
       tb_top_tests.h.send(slot_cmd(OP_WRITE_SLOT, 0, places[0].bank, places[0].set, places[0].way, data,
                       tb_top_tests.h.next_tag()));
+      wait_rewrite(0);
       tb_top_tests.h.wait_cmds();
-      tb_top_tests.h.flag_fixed[faults[0].flag_index] = tb_top_tests.h.cycle;
       repeat (100) @(posedge tb_top_tests.h.clk);
       clear_faults();
       tb_top_tests.h.ecc_mode = 0;
-      repeat (4) tb_top_tests.h.search_now(0, key_vrf(key), addr_in(key_addr(key), 24, 0));
+      repeat (4) tb_top_tests.h.search_now(0, key_vrf(key), addr_in(key_addr(key), LEAF, 0));
       tb_top_tests.h.quiesce();
     end
 
     // Double-bit flip in a default entry; an uncorrectable default counts as absent
-    tb_top_tests.h.ecc_mode = 2;
+    arm(2);
     flip_default(1, 0, 2);
     repeat (200) @(posedge tb_top_tests.h.clk);
     expect_fault(NUM_BANKS + 1, 0, 0);
     tb_top_tests.h.write_ok(REG_FAULT_POP, 1);
     tb_top_tests.h.model.remove(make_key(1, 0, 0, '0));
     tb_top_tests.h.insert(1, 0, 0, '0, 102);
+    wait_rewrite(0);
     tb_top_tests.h.wait_cmds();
-    tb_top_tests.h.flag_fixed[faults[0].flag_index] = tb_top_tests.h.cycle;
     repeat (100) @(posedge tb_top_tests.h.clk);
     clear_faults();
     tb_top_tests.h.ecc_mode = 0;

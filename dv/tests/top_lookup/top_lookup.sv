@@ -2,7 +2,6 @@
 module top_lookup;
   import wtn_tb_pkg::*;
 
-
   string v4_path = "dv/tests/cases/v4_length_mix.txt";
   string v6_path = "dv/tests/cases/v6_length_mix.txt";
   int v4_routes = 2000;
@@ -17,13 +16,21 @@ module top_lookup;
     void'($value$plusargs("V6_MIX=%s", v6_path));
     void'($value$plusargs("V4_ROUTES=%d", v4_routes));
     void'($value$plusargs("V6_ROUTES=%d", v6_routes));
+    void'($value$plusargs("CHURN_OPS=%d", churn_ops));
     mix4 = new(v4_path);
     mix6 = new(v6_path);
     tb_top_tests.h.max_cycles = 1_500_000;
 
     tb_top_tests.h.start();
 
-    // Class layout
+    // Class layout; the reduced table has one bank per family, and IPv6
+    // routes above /4 and IPv4 /1 routes go to the overflow store
+`ifdef WTN_REDUCED
+    tb_top_tests.h.model.set_class(0, 2, 8, 5, 1);
+    tb_top_tests.h.model.set_class(4, 2, 4, 4, 1);
+    tb_top_tests.h.own(0, 1, 0);
+    tb_top_tests.h.own(1, 1, 4);
+`else
     tb_top_tests.h.model.set_class(0, 8, 19, 19, 2);
     tb_top_tests.h.model.set_class(1, 20, 23, 20, 2);
     tb_top_tests.h.model.set_class(2, 24, 24, 24, 2);
@@ -36,6 +43,7 @@ module top_lookup;
     tb_top_tests.h.own(6, 2, 3);
     tb_top_tests.h.own(8, 3, 4);
     tb_top_tests.h.own(11, 4, 5);
+`endif
     tb_top_tests.h.configure();
 
     // Defaults in half the VRFs, routes under light search load

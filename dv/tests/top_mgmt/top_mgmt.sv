@@ -2,6 +2,28 @@
 module top_mgmt;
   import wtn_tb_pkg::*;
 
+  // Layout figures for the enable check and the working layout
+`ifdef WTN_REDUCED
+  localparam int LOW_MIN = 2;
+  localparam int LOW_MAX = 6;
+  localparam int LOW_P = 5;
+  localparam int HIGH_MAX = 8;
+  localparam int LONG_LEN = 2;
+  localparam int LEAF_LEN = 6;
+  localparam int DEF_VRF = 1;
+  localparam int MIN_MAINT = 240;
+  localparam bit REDUCED = 1;
+`else
+  localparam int LOW_MIN = 16;
+  localparam int LOW_MAX = 24;
+  localparam int LOW_P = 16;
+  localparam int HIGH_MAX = 32;
+  localparam int LONG_LEN = 8;
+  localparam int LEAF_LEN = 24;
+  localparam int DEF_VRF = 5;
+  localparam int MIN_MAINT = 400;
+  localparam bit REDUCED = 0;
+`endif
 
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
@@ -98,8 +120,8 @@ module top_mgmt;
     logic [31:0] status;
 
     // Overlapping IPv4 classes
-    expect_write(REG_CLASS_BASE, {1'b1, 7'b0, 8'd16, 8'd24, 8'd16}, OKAY);
-    expect_write(REG_CLASS_BASE + 16, {1'b1, 7'b0, 8'd24, 8'd32, 8'd24}, OKAY);
+    expect_write(REG_CLASS_BASE, {1'b1, 7'b0, 8'(LOW_P), 8'(LOW_MAX), 8'(LOW_MIN)}, OKAY);
+    expect_write(REG_CLASS_BASE + 16, {1'b1, 7'b0, 8'(LOW_MAX), 8'(HIGH_MAX), 8'(LOW_MAX)}, OKAY);
     expect_write(REG_OWNER_BASE, {1'b1, 28'b0, 3'd0}, OKAY);
     expect_write(REG_OWNER_BASE + 4, {1'b1, 28'b0, 3'd1}, OKAY);
     expect_write(REG_CTRL, 1, OKAY);
@@ -127,9 +149,9 @@ module top_mgmt;
       tb_top_tests.h.fail($sformatf("single-bank class: STATUS %08h, expected enabled with density_warn[0]",
                        status));
     expect_write(REG_CLASS_BASE, 0, SLVERR);
-    expect_write(REG_OWNER_BASE + 8, {1'b1, 28'b0, 3'd0}, SLVERR);
-    expect_read(REG_CLASS_BASE, {1'b1, 7'b0, 8'd16, 8'd24, 8'd16});
-    expect_read(REG_OWNER_BASE + 8, 0);
+    expect_write(REG_OWNER_BASE + 4, {1'b1, 28'b0, 3'd0}, SLVERR);
+    expect_read(REG_CLASS_BASE, {1'b1, 7'b0, 8'(LOW_P), 8'(LOW_MAX), 8'(LOW_MIN)});
+    expect_read(REG_OWNER_BASE + 4, 0);
     tb_top_tests.h.disable_engine();
   endtask
 
@@ -146,8 +168,8 @@ module top_mgmt;
     foreach (status_base[s]) status_base[s] = tb_top_tests.h.status_count[s];
     tb_top_tests.h.search_rate = 70;
     for (int i = 0; i < 200; i++) begin
-      tb_top_tests.h.insert(0, $urandom_range(3), 24, random_addr(0), $urandom);
-      if (i % 5 == 0) tb_top_tests.h.delete_route(0, 0, 25, random_addr(0));
+      tb_top_tests.h.insert(0, $urandom_range(3), LEAF_LEN, random_addr(0), $urandom);
+      if (i % 5 == 0) tb_top_tests.h.delete_route(0, 0, LEAF_LEN + 1, random_addr(0));
       if (tb_top_tests.h.cmd_queue.size() > 4) tb_top_tests.h.wait_cmds();
     end
     tb_top_tests.h.search_rate = 0;
@@ -167,17 +189,19 @@ module top_mgmt;
                          tb_top_tests.h.status_count[s] - status_base[s]));
     end
     tb_top_tests.h.read_counter(CNT_MAINT_CMD, value);
-    if (value < 400) tb_top_tests.h.fail($sformatf("MAINT_CMD %0d after 240 commands", value));
+    if (value < MIN_MAINT) tb_top_tests.h.fail($sformatf("MAINT_CMD %0d after 240 commands", value));
   endtask
 
   // Clearing enable during a long insert lets it finish
   task automatic disable_mid_command();
     logic [31:0] status;
+    beat_t header;
     cpl_t cpl;
     addr_t long_addr;
-    do long_addr = random_addr(0); while (tb_top_tests.h.model.present(make_key(0, 2, 8, long_addr)));
-    tb_top_tests.h.insert(0, 2, 8, long_addr, 4321);
-    tb_top_tests.h.insert(0, 2, 24, random_addr(0), 4322);
+    do long_addr = random_addr(0);
+    while (tb_top_tests.h.model.present(make_key(0, 2, LONG_LEN, long_addr)));
+    tb_top_tests.h.insert(0, 2, LONG_LEN, long_addr, 4321);
+    tb_top_tests.h.insert(0, 2, LEAF_LEN, random_addr(0), 4322);
     wait (tb_top_tests.h.model.pending.size() > 0);
     repeat (20) @(posedge tb_top_tests.h.clk);
     tb_top_tests.h.model.en_state = 2;
@@ -185,11 +209,13 @@ module top_mgmt;
     tb_top_tests.h.wait_cmds();
     tb_top_tests.h.wait_enabled(0);
     tb_top_tests.h.model.en_state = 0;
-    if (tb_top_tests.h.cpl_log[tb_top_tests.h.cpl_log.size()-2].beats[0][59:56] != ST_OK)
-      tb_top_tests.h.fail("insert running at the disable did not complete OK");
+    // The reduced class may have no room left, so FULL is a normal end there
+    header = tb_top_tests.h.cpl_log[tb_top_tests.h.cpl_log.size()-2].beats[0];
+    if (header[59:56] != ST_OK && !(REDUCED && header[59:56] == ST_FULL))
+      tb_top_tests.h.fail($sformatf("insert running at the disable completed %0d", header[59:56]));
     tb_top_tests.h.read_ok(REG_STATUS, status);
     if (!status[1]) tb_top_tests.h.fail($sformatf("STATUS.idle low after disable, %08h", status));
-    tb_top_tests.h.insert(0, 2, 24, random_addr(0), 1);
+    tb_top_tests.h.insert(0, 2, LEAF_LEN, random_addr(0), 1);
     tb_top_tests.h.last_cpl(cpl);
     if (cpl.beats[0][59:56] != ST_DISABLED) tb_top_tests.h.fail("command while disabled not DISABLED");
 
@@ -209,22 +235,22 @@ module top_mgmt;
   task automatic default_window();
     logic [31:0] value;
     tb_top_tests.h.quiesce();
-    tb_top_tests.h.write_ok(REG_DEF_ADDR, {15'b0, 1'b1, 16'd5});
+    tb_top_tests.h.write_ok(REG_DEF_ADDR, {15'b0, 1'b1, 16'(DEF_VRF)});
     tb_top_tests.h.write_ok(REG_DEF_DATA, {1'b1, 11'b0, 20'(555)});
     tb_top_tests.h.write_ok(REG_DEF_CMD, 2);
     do tb_top_tests.h.read_ok(REG_DEF_STATUS, value); while (value[0]);
-    tb_top_tests.h.model.add(make_key(1, 5, 0, '0), 555 & ((1 << NH_BITS) - 1));
+    tb_top_tests.h.model.add(make_key(1, DEF_VRF, 0, '0), 555 & ((1 << NH_BITS) - 1));
     tb_top_tests.h.write_ok(REG_DEF_DATA, 0);
     tb_top_tests.h.write_ok(REG_DEF_CMD, 1);
     do tb_top_tests.h.read_ok(REG_DEF_STATUS, value); while (value[0]);
     expect_read(REG_DEF_DATA, {1'b1, 11'b0, 20'(555)}, {1'b1, 11'b0, 20'((1 << NH_BITS) - 1)});
     expect_read(REG_DEF_STATUS, 0, 32'h7);
-    for (int i = 0; i < 20; i++) tb_top_tests.h.search_now(1, 5, random_addr(1));
+    for (int i = 0; i < 20; i++) tb_top_tests.h.search_now(1, DEF_VRF, random_addr(1));
     tb_top_tests.h.wait_results();
     expect_write(REG_DEF_CMD, 3, SLVERR);
     tb_top_tests.h.write_ok(REG_DEF_ADDR, {15'b0, 1'b0, 16'(VRFS)});
     expect_write(REG_DEF_CMD, 1, SLVERR);
-    tb_top_tests.h.write_ok(REG_DEF_ADDR, {15'b0, 1'b0, 16'd5});
+    tb_top_tests.h.write_ok(REG_DEF_ADDR, {15'b0, 1'b0, 16'(DEF_VRF)});
     tb_top_tests.h.write_ok(REG_DEF_CMD, 1);
     do tb_top_tests.h.read_ok(REG_DEF_STATUS, value); while (value[0]);
     expect_read(REG_DEF_DATA, 0, 32'h8000_0000);
@@ -240,6 +266,13 @@ module top_mgmt;
 
     // Working layout, changed from the one above, so the enable clears
     for (int c = 0; c < NUM_CLASSES; c++) tb_top_tests.h.model.classes[c].enabled = 0;
+`ifdef WTN_REDUCED
+    tb_top_tests.h.model.set_class(0, 2, 8, 5, 1);
+    tb_top_tests.h.model.set_class(4, 2, 4, 4, 1);
+    tb_top_tests.h.own(0, 1, 0);
+    tb_top_tests.h.own(1, 1, 4);
+    tb_top_tests.h.configure();
+`else
     tb_top_tests.h.model.set_class(0, 8, 15, 15, 3);
     tb_top_tests.h.model.set_class(1, 16, 24, 16, 3);
     tb_top_tests.h.model.set_class(2, 25, 32, 25, 2);
@@ -253,12 +286,16 @@ module top_mgmt;
     tb_top_tests.h.configure();
     tb_top_tests.h.read_ok(REG_STATUS, status);
     if (status[15:8] != 0) tb_top_tests.h.fail($sformatf("density_warn %02h on a layout meeting the minimums", status[15:8]));
+`endif
 
     tb_top_tests.h.search_rate = 40;
     tb_top_tests.h.search_vrf_max = 3;
     for (int i = 0; i < 300; i++) begin
-      tb_top_tests.h.insert(0, $urandom_range(3), $urandom_range(8, 32), random_addr(0), $urandom);
-      if (i % 3 == 0) tb_top_tests.h.insert(1, $urandom_range(3), $urandom_range(24, 128), random_addr(1), $urandom);
+      tb_top_tests.h.insert(0, $urandom_range(3), $urandom_range(V4_BITS / 4, V4_BITS), random_addr(0),
+                            $urandom);
+      if (i % 3 == 0)
+        tb_top_tests.h.insert(1, $urandom_range(3), $urandom_range(V6_BITS * 3 / 16, V6_BITS),
+                              random_addr(1), $urandom);
       if (tb_top_tests.h.cmd_queue.size() > 8) tb_top_tests.h.wait_cmds();
     end
     check_occupancy();
@@ -270,8 +307,12 @@ module top_mgmt;
 
     // A layout change clears the table and the occupancy
     tb_top_tests.h.disable_engine();
+`ifdef WTN_REDUCED
+    tb_top_tests.h.model.set_class(0, 2, 8, 6, 1);
+`else
     tb_top_tests.h.model.set_class(2, 25, 32, 25, 3);
     tb_top_tests.h.own(15, 1, 2);
+`endif
     tb_top_tests.h.configure();
     check_occupancy();
     expect_read(REG_OVF_COUNT, 0);

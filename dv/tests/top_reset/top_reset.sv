@@ -2,26 +2,48 @@
 module top_reset;
   import wtn_tb_pkg::*;
 
-
   int first_search_ready;
   int first_cmd_ready;
   int reset_release;
 
+  // Route lengths drawn by the loads
+`ifdef WTN_REDUCED
+  localparam int V4_MIN = 2;
+  localparam int V6_MIN = 2;
+  localparam int V6_MAX = 8;
+  localparam int V6_LONG = 4;
+`else
+  localparam int V4_MIN = 16;
+  localparam int V6_MIN = 24;
+  localparam int V6_MAX = 64;
+  localparam int V6_LONG = 48;
+`endif
+
   task automatic layout();
+`ifdef WTN_REDUCED
+    tb_top_tests.h.model.set_class(0, 2, 8, 5, 1);
+    tb_top_tests.h.model.set_class(4, 2, 4, 4, 1);
+    tb_top_tests.h.own(0, 1, 0);
+    tb_top_tests.h.own(1, 1, 4);
+`else
     tb_top_tests.h.model.set_class(0, 16, 24, 24, 2);
     tb_top_tests.h.model.set_class(1, 25, 32, 25, 2);
     tb_top_tests.h.model.set_class(4, 24, 64, 32, 3);
     tb_top_tests.h.own(0, 2, 0);
     tb_top_tests.h.own(2, 2, 1);
     tb_top_tests.h.own(4, 3, 4);
+`endif
   endtask
 
   task automatic load(int count);
     tb_top_tests.h.insert(0, 0, 0, '0, 10);
     tb_top_tests.h.insert(1, 0, 0, '0, 11);
     for (int i = 0; i < count; i++) begin
-      tb_top_tests.h.insert(0, $urandom_range(3), $urandom_range(16, 32), random_addr(0), $urandom);
-      if (i % 4 == 0) tb_top_tests.h.insert(1, $urandom_range(3), $urandom_range(24, 64), random_addr(1), $urandom);
+      tb_top_tests.h.insert(0, $urandom_range(3), $urandom_range(V4_MIN, V4_BITS), random_addr(0),
+                            $urandom);
+      if (i % 4 == 0)
+        tb_top_tests.h.insert(1, $urandom_range(3), $urandom_range(V6_MIN, V6_MAX), random_addr(1),
+                              $urandom);
       if (tb_top_tests.h.cmd_queue.size() > 8) tb_top_tests.h.wait_cmds();
     end
   endtask
@@ -33,7 +55,7 @@ module top_reset;
     logic [1:0] resp;
     tb_top_tests.h.reset_dut(length);
     reset_release = tb_top_tests.h.cycle;
-    tb_top_tests.h.insert(0, 1, 24, random_addr(0), 5);
+    tb_top_tests.h.insert(0, 1, V4_BITS * 3 / 4, random_addr(0), 5);
     tb_top_tests.h.search_rate = 100;
     first_search_ready = -1;
     first_cmd_ready = -1;
@@ -78,7 +100,7 @@ module top_reset;
     tb_top_tests.h.result_ready_pct = 50;
     tb_top_tests.h.cpl_ready_pct = 30;
     tb_top_tests.h.cmd_gap_pct = 30;
-    for (int i = 0; i < 40; i++) tb_top_tests.h.insert(0, 2, 24, random_addr(0), i);
+    for (int i = 0; i < 40; i++) tb_top_tests.h.insert(0, 2, V4_BITS * 3 / 4, random_addr(0), i);
     repeat (300) @(posedge tb_top_tests.h.clk);
     reset_with_traffic(5);
 
@@ -100,7 +122,7 @@ module top_reset;
     tb_top_tests.h.search_rate = 100;
     tb_top_tests.h.cmd_gap_pct = 70;
     tb_top_tests.h.result_ready_pct = 20;
-    for (int i = 0; i < 10; i++) tb_top_tests.h.insert(1, 3, 48, random_addr(1), i);
+    for (int i = 0; i < 10; i++) tb_top_tests.h.insert(1, 3, V6_LONG, random_addr(1), i);
     repeat (37) @(posedge tb_top_tests.h.clk);
     reset_with_traffic(1);
     tb_top_tests.h.result_ready_pct = 100;

@@ -24,3 +24,33 @@ class on empty banks) completes OK. The plan first reserved an overflow entry
 and answered FULL here. The specification now hides the copies behind the
 pending register instead, so FULL means only that the class had no room and
 the overflow store was full, and OK is the right answer.
+
+## top_churn_reduced, top_lookup_reduced: existing multi-copy route hidden during an INSERT that ends EXISTS (no longer seen)
+
+| | |
+| --- | --- |
+| Layout | Reduced configuration. IPv4 class [2,8] P=5 on banks 0 and 1 |
+| Stimulus | VRF 2 0x00/4 (two copies of length 5) inserted with next hop 11, completed OK at cycle 75961. The same INSERT is sent again: first beat at cycle 76136, completion EXISTS at cycle 76185. |
+| Search | VRF 2, address 0x03, accepted at cycle 76149 while the second INSERT runs |
+| Expected | hit, len 4, next hop 11 (an INSERT that completes EXISTS changes nothing) |
+| Seen | miss, error 0. The backdoor shows both copies in bank 0, sets 0 and 1, before and after. |
+
+Every search miss in a 20,000-operation run of top_churn_reduced (11 of them)
+has this shape, and top_lookup_reduced shows it for a four-copy IPv6 route
+(VRF 0 0xc0/2, INSERT from cycle 63517 completing EXISTS at 63582, search of
+0xec at 63572 returned the VRF default instead of the /2). The route is hidden
+as if the pending register had been raised before the exact-match check.
+Both tests pass on the design with the displacement walk, so the case is kept
+only as a record.
+
+## top_churn: FULL at 75% occupancy in a class that meets the density minimums (settled)
+
+| | |
+| --- | --- |
+| Layout | Full configuration. IPv4 class [16,32] P=20 on banks 0 and 1 (8 fixed-tag bits) |
+| Stimulus | Fill with the clustered length mix in VRFs 0 to 3 to CLASS_OCC 24586 of 32768 (75.0%), which already leaves 93 routes in the overflow store, then churn near 75% under saturating searches |
+| Expected | OK for every INSERT below 85% occupancy, as the density figure of the interface specification requires |
+| Seen | FULL for VRF 1 227.45.248.0/24 at cycle 508133 and for 107 more inserts in the 2,600 operations that follow, once the overflow store is full |
+
+The design had no displacement walk then. With the walk the same fill
+reaches 75.1% with the overflow store empty, and the churn sees no FULL.
