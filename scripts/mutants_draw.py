@@ -31,6 +31,8 @@ UNIT_TESTS = {
     "wtn_ins": "engines",
     "wtn_ins_class": "engines",
     "wtn_ins_pick": "engines",
+    "wtn_ins_walk": "engines",
+    "wtn_eng_seq": "engines",
     "wtn_key": "key",
     "wtn_len_pick": "cmp_reduced",
     "wtn_ovf": "ovf_reduced",
