@@ -18,8 +18,8 @@ SELECTED_TESTS := $(if $(TESTS_ONLY),$(TESTS_ONLY),$(TESTS))
 TEST_RESULTS   = $(addprefix $(TEST_OUT)/,$(addsuffix .result,$(SELECTED_TESTS)))
 TEST_JOBS      ?= $(NPROC)
 BUILD_JOBS     ?= $(if $(filter 1,$(words $(SELECTED_TESTS))),$(NPROC),4)
-RUN_TIMEOUT    ?= 300
-BUILD_TIMEOUT  ?= 900
+RUN_TIMEOUT    ?= 900
+BUILD_TIMEOUT  ?= 2400
 
 TEST_RUN_ID    := $(shell date +%s%N)
 
@@ -37,7 +37,7 @@ export OBJCACHE   ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
-.PHONY: all test lint elab mutants synth clean FORCE
+.PHONY: all test churn fill lint elab mutants synth synth-units synth-pnr clean FORCE
 
 all: lint elab test
 
@@ -51,6 +51,14 @@ test:
 $(TEST_OUT)/%.result: FORCE
 	@TEST_TOP='$($*_TOP)' TEST_SRCS='$($*_SRCS)' TEST_FLAGS='$($*_FLAGS)' \
 	  TEST_ARGS='$($*_ARGS)' TEST_BUILD='$($*_BUILD)' scripts/run_test.sh $*
+
+# Figures too long for CI: the 20,000-operation churn and the exact dense
+# fills, one insert at a time
+churn:
+	@$(MAKE) --no-print-directory test TESTS_ONLY=top_churn_long RUN_TIMEOUT=3600
+
+fill:
+	@$(MAKE) --no-print-directory test TESTS_ONLY="$(FILL_EXACT_TESTS)" RUN_TIMEOUT=1800
 
 # Static checks
 lint:
@@ -71,9 +79,16 @@ elab:
 mutants:
 	@python3 scripts/mutants.py
 
-# ASAP7 synthesis of the full-size design, outside CI
+# ASAP7 synthesis and timing, outside CI: the full size unit by unit, the
+# generic cell count of every unit, and the make pnr size whole
 synth:
 	@scripts/synth.sh
+
+synth-units:
+	@scripts/synth_units.sh
+
+synth-pnr:
+	@WTN_SIZE=pnr scripts/synth.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -4,9 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. A second review of the
-plan added the cases R1 to R6, and a review of the insert engine added R7.
-Each row gives the failing case, its severity,
-the fix now in the specification, and the test or run that covers it.
+plan added the cases R1 to R6. The insert engine and its displacement walk
+were reviewed in the same way, which added R7 to R12. Each row gives the
+failing case, its severity, the fix now in the specification, and the test or
+run that covers it.
 
 ========= ======================================================= ======== ============================================= ======================
 Case      Failing case                                            Severity Fix                                           Covered by
@@ -58,4 +59,21 @@ R7        A /22 with four copies is committed; inserting it again  high     copy
           raises the pending register before the EXISTS check,              raised only when the insert goes ahead, in    engines
           so searches of the committed route miss it until the              the same transaction
           register drops.
+R8        Copy 0 of a resident /22 is lost to a double-bit error.  medium   a later copy that finds an exact match takes  engines (late_exists)
+          Inserting the /22 again finds no match at copy 0 and              out the copies placed so far and completes
+          places copies 1 to 3 a second time; a later rollback              EXISTS
+          can remove the old copies too.
+R9        A 256-copy route whose last copy fails after every       medium   bound stated as 20n per route; rollback,      engines (slots per
+          earlier copy walked 8 deep needs 20n - 7 slots, above             delete and modify run one copy per            copy), top_walk_exists
+          the stated 19n + 1, and a rollback in one transaction             transaction, so no transaction passes 19
+          would hold the grant past the repair bound.                       slots
+R10       An uncorrectable way with its valid bit clear could be   low      a position with an uncorrectable way is       engines (error_rows),
+          taken as free, so an insert would re-encode a poisoned            neither free nor a victim                     top_walk_ecc
+          slot.
+R11       The enable of a search was read at issue and again in   low      specification: the enable is taken when the   top_mgmt
+          cycle 3, and the disable rules of the two documents               search is accepted (the RTL already forced
+          disagreed.                                                        the miss on either); STATUS.enabled drops at
+                                                                            once, the running command completes
+R12       "At least 15 cycles since the last maintenance slot"    low      wording: slots t and t + 16, never closer     top_lookup, top_churn,
+          read literally allows slots at t and t + 15.                      (the scheduler already did this)              top_walk_depth3
 ========= ======================================================= ======== ============================================= ======================

@@ -258,7 +258,8 @@ Code   Status       Meaning
                     nothing was changed
 2      NOT_FOUND    DELETE or MODIFY of a route not present
 3      FULL         INSERT found no room in its class and the overflow store is full;
-                    nothing was changed
+                    no route was added or removed (entries moved by the walks of a
+                    multi-copy route's earlier copies may stay in their new rows)
 4      BAD_COMMAND  malformed packet, nothing changed
 5      DISABLED     well-formed command received while CTRL.enable is 0
 ====== ============ ==============================================================
