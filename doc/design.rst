@@ -229,11 +229,27 @@ aligned pair (ways 0-1 or 2-3) and four-way entries as a whole row. An
 expanded copy moves like any entry and keeps its stored length, since its tag
 already holds its expansion bits.
 
+When a step finds room in more than one row, the lowest bank is taken, and
+the lowest free position in its row.
+
+In wtn_ins_walk each response of a walk goes through three registered stages:
+the 16 rows are reduced to one (the row with room, or the randomly chosen
+victim row, after the positions already picked are masked out), the position
+is chosen and the row is pushed on the path buffer, and the victim's VRF,
+length and tag are cut out for its READ_MOVE. With the request register of
+wtn_ins that is four cycles from response to the next request, so a read step
+takes 11 cycles when slots are free. The path buffer is a stack of WALK_DEPTH
++ 1 rows. Each write is built from its two top entries (the top row takes the
+entry at the victim position of the row below), and when the write issues the
+stack pops and every remaining copy of the written row takes its new data.
+
 A walk that finds no room after 8 victims, or finds no eligible victim, writes
 nothing. A single-copy route then goes to the overflow store, or completes
 FULL when that is full. For a route of several copies the copies already
 placed are taken out behind the pending register, and the route goes to the
-overflow store unexpanded or completes FULL, as before.
+overflow store unexpanded or completes FULL, as before. A failed later copy
+ends its transaction with a NOP, and so does an insert that completes EXISTS
+at copy 0.
 
 ============================== ========= ======================================
 Copy                           Reads     Writes
@@ -271,8 +287,9 @@ wtn_key (cycles 1 and 2). Inputs in cycle 1 from the context: ``s1_valid``,
 the slot's family, left aligned). A search while disabled enables no bank.
 
 wtn_skew. Combinational: ``bank``, ``kind``, ``vrf``, ``fixed_tag`` (TAG_BITS,
-left aligned and masked) to ``hash`` (SET_BITS). Used by wtn_key per bank and by
-wtn_ins for the inverse.
+left aligned and masked) to ``hash`` (SET_BITS). Used by wtn_key for the
+fold. wtn_key also does the inverse for READ_MOVE, from the per-bank hashes it
+already forms.
 
 wtn_bank (cycles 3 and 4), one per bank: ``en``, ``we``, ``set``, ``wdata``
 (ROW_BITS) in cycle 3; ``rd_valid``, ``rd_set`` and ``rd_row`` registered, valid

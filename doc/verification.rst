@@ -45,15 +45,19 @@ Command outcomes are decided when the completion header is taken, in order,
 from the committed state. INSERT of a present route is EXISTS, DELETE and
 MODIFY of an absent one NOT_FOUND, a malformed packet BAD_COMMAND and a
 well-formed one while disabled DISABLED. FULL depends on placement, so the
-model only bounds it:
+model only bounds it. It counts the routes that are certainly in the overflow
+store (no enabled class covers their length, or they would need more than 256
+copies) and those that may be (class routes whose insert could have spilled),
+and it bounds the occupancy of every bank row by the committed copies whose
+candidate rows include it, since an entry only ever sits in one of its
+candidate rows.
 
-* FULL is required when the route belongs in the overflow store (no enabled
-  class covers its length, or it would need more than 256 copies) and the
-  model already holds OVF_DEPTH such routes.
-* FULL is allowed besides OK when the class would pass 85% of its slots after
-  the insert, counting every copy, for an overflow route while any class is
-  past 85%, and for a multi-copy route while the overflow store is full.
-* FULL is refused otherwise.
+* FULL is required when the certain overflow entries fill the store.
+* FULL is refused while the certain and possible overflow entries number fewer
+  than OVF_DEPTH, when every copy of the route certainly has a free position,
+  and, in a class that meets the density minimums of the specification, below
+  85% of the class's slots.
+* OK and FULL are both accepted otherwise.
 
 From then on the model follows what the completion said. READ_SLOT and
 WRITE_SLOT are checked against the backdoor, and a test that writes a slot
@@ -84,8 +88,11 @@ stalled for 32 cycles.
 Tests
 -----
 
-All top-level tests run the full configuration with the bound checkers of
-``dv/checkers``.
+The top-level tests run the full configuration with the bound checkers of
+``dv/checkers``, and those named ``*_reduced`` run the same test at the reduced
+configuration (two banks of eight sets by two ways, 8-bit addresses, a
+four-entry overflow store), where every full row, walk and overflow case comes
+within a few hundred commands.
 
 ============ ==================================================================
 Test         What it checks
@@ -100,12 +107,36 @@ top_lookup   Use case 1. IPv4 routes drawn from the length mix of
              under light search load. Then saturating searches while inserts,
              deletes and modifies run, then mostly misses and defaults.
              Measures latency and the minimum accepts per 16-cycle window.
-top_churn    Use case 2. One IPv4 class of two banks filled to about 78% by
-             expanded /18 routes and /24 routes, then 2,000 mixed /24
-             operations under saturating searches with no backpressure, then
-             600 more with backpressure on ``m_result`` and ``m_cpl`` and gaps
-             on ``s_cmd``. Measures COUNTER MAINT_CMD and cycles per operation
-             and reports the scrub passes.
+top_churn    Use case 2. One IPv4 class [16,32] with P = 20 on two banks,
+             filled to 75% of its slots from the length mix (routes of /16 to
+             /19 are expanded), then mixed inserts, deletes and modifies of
+             every length in the class under saturating searches, steered to
+             stay at 75%, then more with backpressure on ``m_result`` and
+             ``m_cpl`` and gaps on ``s_cmd``. Measures COUNTER MAINT_CMD and
+             cycles per operation, checks the per-command bounds of the
+             specification, and reports the scrub passes. CI runs 2,000
+             operations (``top_churn``), ``make churn`` runs 20,000
+             (``top_churn_long``), and ``top_churn_reduced`` runs 20,000 at
+             the reduced size.
+top_fill     Use case 3. A class filled with random prefixes of the length mix
+             until its first FULL, at the density minimums of the
+             specification: IPv4 on two banks (``v4``), two-way IPv6 on three
+             (``v6s``), four-way IPv6 on four (``v6l``), and one IPv4 table in
+             VRFs 0 to 63 (``vrf``). After every insert CLASS_OCC and
+             OVF_COUNT must move by exactly what the completion implies, no
+             FULL may come before the overflow store is full, the first must
+             come at or above 85% of the class's slots, and a FULL must leave
+             every route where it was. Every FULL is printed with its prefix
+             and the occupancy. CI sends inserts in batches until the first
+             spill; ``make fill`` runs the same fills one insert at a time.
+top_walk     Directed walks built from the specification's skew so that
+             candidate rows collide: a four-way IPv6 entry displaced, walks
+             that meet a row twice, a single-bit error in a moved slot next to
+             a double-bit error in its row, saturating searches of every route
+             of a depth-3 walk, a walk that fails at depth 8 with the overflow
+             store free and full, and repeated inserts of existing expanded
+             routes under searches that hit them (``top_walk_exists``). Checks
+             the 19-cycle and 304-cycle bounds per copy.
 top_corner   Expansion onto more-specific routes and its deletion, one prefix
              in 64 VRFs, searches while a route is rewritten, /0 /32 /127
              /128 routes, both defaults in one VRF and the delete of one,
@@ -146,13 +177,15 @@ result latency              use case 1   12 cycles        every test
 accepts per 16 cycles       use case 1   at least 15      top_lookup, top_churn
 maintenance slots per op    use case 2   at most 20       top_churn
 cycles per op               use case 2   at most 320      top_churn
+first FULL, dense fill      use case 3   at least 85%     top_fill
+maintenance slots per copy  walk bound   at most 19       top_walk, engines
 repair time                 use case 4   4,096 cycles     top_ecc
 occupancy counters          use case 5   equal            top_mgmt
 =========================== ============ ================ ====================
 
-The churn test runs 2,000 measured operations rather than the 20,000 of the
-requirement, to keep the run near one minute. The dense-fill figure (use case
-3) has no test yet.
+CI runs the churn with 2,000 measured operations and the fills in batches,
+to keep each run within a few minutes; ``make churn`` and ``make fill`` give
+the figures of the requirements.
 
 Cover points
 ------------
