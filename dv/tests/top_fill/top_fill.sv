@@ -346,6 +346,7 @@ module top_fill;
       int counted;
       int max_cycles;
       string table_name;
+      string table_suffix;
       void'($value$plusargs("FILL=%s", fill));
       void'($value$plusargs("SEARCH_RATE=%d", search_rate));
       void'($value$plusargs("EXTRA=%d", extra_inserts));
@@ -358,10 +359,11 @@ module top_fill;
       max_cycles = 40_000_000;
       void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
       tb_top_tests.h.max_cycles = max_cycles;
+      // Literals of two widths in one conditional would pad the short one
+      if (V4_BITS < 32) table_suffix = "_reduced";
+      else table_suffix = "";
       table_name = $sformatf(
-          "dv/tests/cases/%s_length_mix%s.txt",
-          fill_family ? "v6" : "v4",
-          (V4_BITS < 32) ? "_reduced" : ""
+          "dv/tests/cases/%s_length_mix%s.txt", fill_family ? "v6" : "v4", table_suffix
       );
       void'($value$plusargs("MIX=%s", table_name));
       mix = new(table_name);
