@@ -14,7 +14,13 @@ REDUCED_PARAMS := NUM_BANKS=2 SET_BITS=3 WAYS=2 V4_BITS=8 V6_BITS=8 \
 TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
 
-SELECTED_TESTS := $(if $(TESTS_ONLY),$(TESTS_ONLY),$(TESTS))
+# The long shared builds start first and the unit tests run beside them; the
+# top-level runs that wait for those builds come last
+LEAD_TESTS  := top_lookup top_lookup_reduced top_smoke
+TEST_ORDER  := $(filter $(LEAD_TESTS),$(TESTS)) $(filter-out $(LEAD_TESTS) top_%,$(TESTS)) \
+               $(filter-out $(LEAD_TESTS),$(filter top_%,$(TESTS)))
+
+SELECTED_TESTS := $(if $(TESTS_ONLY),$(TESTS_ONLY),$(TEST_ORDER))
 TEST_RESULTS   = $(addprefix $(TEST_OUT)/,$(addsuffix .result,$(SELECTED_TESTS)))
 TEST_JOBS      ?= $(NPROC)
 BUILD_JOBS     ?= $(if $(filter 1,$(words $(SELECTED_TESTS))),$(NPROC),4)

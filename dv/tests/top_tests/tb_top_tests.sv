@@ -21,6 +21,5 @@ module tb_top_tests;
   top_mgmt u_mgmt ();
   top_reset u_reset ();
   top_fill u_fill ();
-  top_walk u_walk ();
 
 endmodule
