@@ -99,7 +99,7 @@ make target and test named in the last column.
 | Walks under saturating searches | every route visible, at most 304 cycles per copy | depths 1 to 7, rows met twice, every result correct, at most 247 cycles | `make test`, top_walk_revisit, top_walk_depth3 |
 | Single-bit flip corrected in place | within 4,096 cycles | worst 252 cycles | `make test`, top_ecc |
 | Repair with every repair queue full at saturating load | within 4,096 cycles | worst 2,162 cycles | `make test`, ecc (unit) |
-| Deliberate test bugs (mutants) | 30 drawn (34 rows now, with the walk's and the sequencer's share), each caught, proved equivalent, or at most 2 waived | 31 caught, 1 proved equivalent (m17), 2 waived (m09, m18) | `make mutants` |
+| Deliberate test bugs (mutants) | 30 drawn (34 rows now, with the walk's and the sequencer's share), each caught, proved equivalent, or at most 2 waived | 31 caught, 1 proved equivalent (m17), 2 waived (m09, m18); m31 survived `engines` and was then caught by `engines_full`, now its test | `make mutants` |
 
 Synthesis (`make synth`, ASAP7, slow corner WC, 320 MHz, before placement).
 Every unit of `wtn_top` is synthesized and timed alone at full size from the
