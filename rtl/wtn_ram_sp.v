@@ -45,7 +45,7 @@ module wtn_ram_sp #(
       initial begin
         for (word = 0; word < DEPTH; word = word + 1) begin
           for (chunk = 0; chunk < FILL_WORDS; chunk = chunk + 1) begin
-            fill[chunk*32+:32] = $urandom;
+            fill[chunk*32+:32] = $random;
           end
           mem[word] = fill[WIDTH-1:0];
         end
@@ -184,7 +184,8 @@ module wtn_ram_sp #(
       wire unused_column = group_out[27];
       /* verilator lint_on UNUSEDSIGNAL */
     end else begin : g_no_tiling
-      $error("wtn_ram_sp: no fakeram7 tiling for %0d x %0d", DEPTH, WIDTH);
+      // A missing module stands in for $error, which Verilog-2005 lacks
+      wtn_ram_sp_no_fakeram7_tiling u_no_tiling ();
     end
   endgenerate
 

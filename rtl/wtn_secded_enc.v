@@ -75,9 +75,10 @@ module wtn_secded_enc #(
     end
   endfunction
 
+  // A missing module stands in for $error, which Verilog-2005 lacks
   generate
     if (DATA_BITS + HAMMING_BITS >= (1 << HAMMING_BITS)) begin : g_bad_size
-      $error("wtn_secded_enc: %0d check bits cannot cover %0d data bits", CHECK_BITS, DATA_BITS);
+      wtn_secded_enc_too_few_check_bits u_bad_size ();
     end
   endgenerate
 

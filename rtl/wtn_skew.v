@@ -56,14 +56,11 @@ module wtn_skew #(
     end
   endfunction
 
+  // Verilog-2005 has no elaboration-time $error, so a bad parameter set
+  // instantiates a module that does not exist and every tool stops on its name.
   generate
     if (BANK < 0 || BANK >= NUM_BANKS || SET_BITS > 256) begin : g_bad_bank
-      $error(
-          "wtn_skew: bank %0d of %0d, or %0d set bits, is outside the matrix rule",
-          BANK,
-          NUM_BANKS,
-          SET_BITS
-      );
+      wtn_skew_bank_outside_matrix_rule u_bad_bank ();
     end
   endgenerate
 

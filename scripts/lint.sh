@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Verilator and slang lint of the design at the full and reduced configurations
+# Verilator, slang and Icarus lint of the design at the full and reduced configurations
 set -u
 
 top=$1
@@ -32,17 +32,19 @@ fi
 
 verilator_params=()
 slang_params=()
+icarus_params=()
 for param in "${reduced[@]}"; do
   verilator_params+=("-G$param")
   slang_params+=(-G "$param")
+  icarus_params+=("-P$top.$param")
 done
 
-# Verilator
+# Verilator, with its Verilog-2005 grammar because the RTL must be Verilog-2005
+verilator_2005=(verilator --lint-only -Wall --language 1364-2005 -Irtl lint/verilator.vlt)
 check verilator-full \
-  verilator --lint-only -Wall -Irtl lint/verilator.vlt -f "$filelist" --top-module "$top"
+  "${verilator_2005[@]}" -f "$filelist" --top-module "$top"
 check verilator-reduced \
-  verilator --lint-only -Wall -Irtl lint/verilator.vlt -f "$filelist" --top-module "$top" \
-  "${verilator_params[@]}"
+  "${verilator_2005[@]}" -f "$filelist" --top-module "$top" "${verilator_params[@]}"
 
 # slang
 check slang-full \
@@ -61,10 +63,20 @@ else
     library+=(-v "$model")
   done
   check verilator-asap7 \
-    verilator --lint-only -Wall -Irtl -DWTN_ASAP7_MACROS lint/verilator.vlt \
-    -f "$filelist" "${library[@]}" --top-module "$top"
+    "${verilator_2005[@]}" -DWTN_ASAP7_MACROS -f "$filelist" "${library[@]}" --top-module "$top"
   check slang-asap7 \
     slang -f lint/slang.f -DWTN_ASAP7_MACROS -f "$filelist" "${library[@]}" --top "$top"
 fi
+
+# Icarus as a second Verilog-2005 parser, which refuses declarations in
+# unnamed blocks and end labels where Verilator lets them through. It runs at
+# the reduced size only, because it takes nearly two minutes to elaborate the
+# full one. The macro run parses the ASAP7 branch of the RAM wrapper and the
+# models, which this size does not instantiate.
+icarus_2005=(iverilog -g2005 -gno-xtypes -t null -Irtl -s "$top")
+check icarus-reduced \
+  "${icarus_2005[@]}" "${icarus_params[@]}" -f "$filelist"
+check icarus-asap7 \
+  "${icarus_2005[@]}" "${icarus_params[@]}" -DWTN_ASAP7_MACROS -f "$filelist" "${macro_models[@]}"
 
 [ $failures -eq 0 ]

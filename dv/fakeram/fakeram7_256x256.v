@@ -18,7 +18,7 @@ module fakeram7_256x256 (
   initial begin
     for (word = 0; word < 256; word = word + 1) begin
       for (chunk = 0; chunk < 8; chunk = chunk + 1) begin
-        fill[chunk*32+:32] = $urandom;
+        fill[chunk*32+:32] = $random;
       end
       mem[word] = fill;
     end

@@ -15,7 +15,7 @@ module fakeram7_256x32 (
   integer        word;
   initial begin
     for (word = 0; word < 256; word = word + 1) begin
-      mem[word] = $urandom;
+      mem[word] = $random;
     end
   end
 

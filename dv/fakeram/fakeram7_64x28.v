@@ -18,7 +18,7 @@ module fakeram7_64x28 (
   integer        word;
   initial begin
     for (word = 0; word < 64; word = word + 1) begin
-      fill = $urandom;
+      fill = $random;
       mem[word] = fill[27:0];
     end
   end
