@@ -516,6 +516,7 @@ Offset      Name             Access Reset        Contents
                                                  last read
 0x040       CNT_CLEAR        WO     -            writing 1 zeroes every counter
 0x044       OVF_COUNT        RO     0            valid overflow entries
+0x048       VERSION          RO     0x00010000   [31:16] major (1), [15:0] minor (0)
 0x100+16c   CLASS_CFG c      RW     0            [7:0] min_len, [15:8] max_len,
                                                  [23:16] P, [31] enabled
 0x104+16c   CLASS_OCC c      RO     0            valid slots of class c

@@ -259,7 +259,8 @@ module wtn_csr #(
       aw_addr_reg[11:2] == REG_STATUS[11:2] || aw_addr_reg[11:2] == REG_PARAM0[11:2] ||
       aw_addr_reg[11:2] == REG_PARAM1[11:2] || aw_addr_reg[11:2] == REG_FAULT_STAT[11:2] ||
       aw_addr_reg[11:2] == REG_FAULT_HEAD[11:2] || aw_addr_reg[11:2] == REG_DEF_STATUS[11:2] ||
-      aw_addr_reg[11:2] == REG_OVF_COUNT[11:2] || aw_class_occ || aw_counter;
+      aw_addr_reg[11:2] == REG_OVF_COUNT[11:2] || aw_addr_reg[11:2] == REG_VERSION[11:2] ||
+      aw_class_occ || aw_counter;
   wire aw_writable = aw_ctrl || aw_irq_status || aw_irq_enable || aw_scrub || aw_fault_pop ||
       aw_def_addr || aw_def_data || aw_def_cmd || aw_cnt_clear || aw_class_cfg || aw_owner;
   wire aw_mapped = aw_read_only || aw_writable;
@@ -620,6 +621,7 @@ module wtn_csr #(
         REG_DEF_STATUS: read_data = {29'd0, def_err_reg, def_busy};
         REG_CNT_CLEAR: read_data = 32'd0;
         REG_OVF_COUNT: read_data = {{(32 - OVF_CNT_BITS) {1'b0}}, ovf_count};
+        REG_VERSION: read_data = {VERSION_MAJOR, VERSION_MINOR};
         default: read_mapped = 1'b0;
       endcase
     end

@@ -229,11 +229,14 @@ localparam [11:0] REG_DEF_CMD     = 12'h038;
 localparam [11:0] REG_DEF_STATUS  = 12'h03C;
 localparam [11:0] REG_CNT_CLEAR   = 12'h040;
 localparam [11:0] REG_OVF_COUNT   = 12'h044;
+localparam [11:0] REG_VERSION     = 12'h048;
 localparam [11:0] REG_CLASS_BASE  = 12'h100;
 localparam        REG_CLASS_STRIDE = 16;
 localparam [11:0] REG_OWNER_BASE  = 12'h200;
 localparam [11:0] REG_CNT_BASE    = 12'h300;
 localparam [31:0] ID_VALUE        = 32'h5754_4E01;
+localparam [15:0] VERSION_MAJOR   = 16'd1;
+localparam [15:0] VERSION_MINOR   = 16'd0;
 localparam [31:0] SCRUB_RATE_RESET = 32'd256;
 
 // Counters, in register order from REG_CNT_BASE

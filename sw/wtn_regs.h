@@ -20,6 +20,7 @@
 #define WTN_REG_DEF_STATUS     0x03Cu
 #define WTN_REG_CNT_CLEAR      0x040u
 #define WTN_REG_OVF_COUNT      0x044u
+#define WTN_REG_VERSION        0x048u
 #define WTN_REG_CLASS_CFG(c)   (0x100u + 16u * (c))
 #define WTN_REG_CLASS_OCC(c)   (0x104u + 16u * (c))
 #define WTN_REG_BANK_OWNER(b)  (0x200u + 4u * (b))
@@ -27,12 +28,19 @@
 
 /* Reset and fixed values */
 #define WTN_ID_VALUE           0x57544E01u
+#define WTN_VERSION_VALUE      0x00010000u
 #define WTN_SCRUB_RATE_RESET   256u
 #define WTN_RESULT_LATENCY     12u
 #define WTN_NUM_CLASSES        8u
 #define WTN_FAMILY_CLASSES     4u
 #define WTN_FIRST_V6_CLASS     4u
 #define WTN_FAULT_DEPTH        16u
+
+/* VERSION, release 1.0 */
+#define WTN_VERSION_MAJOR_SHIFT    16u
+#define WTN_VERSION_MAJOR_MASK     (0xFFFFu << WTN_VERSION_MAJOR_SHIFT)
+#define WTN_VERSION_MINOR_SHIFT    0u
+#define WTN_VERSION_MINOR_MASK     (0xFFFFu << WTN_VERSION_MINOR_SHIFT)
 
 /* CTRL */
 #define WTN_CTRL_ENABLE        (1u << 0)

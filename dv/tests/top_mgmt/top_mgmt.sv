@@ -87,6 +87,7 @@ module top_mgmt;
     expect_read(REG_DEF_DATA, 0);
     expect_read(REG_DEF_STATUS, 0);
     expect_read(REG_OVF_COUNT, 0);
+    expect_read(REG_VERSION, 32'h0001_0000);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       expect_read(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c), 0);
       expect_read(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + 4), 0);
@@ -97,7 +98,7 @@ module top_mgmt;
   endtask
 
   task automatic access_rules();
-    logic [11:0] unmapped[10] = '{12'h02C, 12'h048, 12'h0FC, 12'h108, 12'h10C, 12'h180, 12'h2FC,
+    logic [11:0] unmapped[10] = '{12'h02C, 12'h04C, 12'h0FC, 12'h108, 12'h10C, 12'h180, 12'h2FC,
                                   12'h3FC, 12'h400, 12'hFFC};
     foreach (unmapped[i]) begin
       expect_read_resp(unmapped[i], DECERR);

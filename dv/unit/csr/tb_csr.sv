@@ -787,6 +787,7 @@ module tb_csr;
     add_reg(REG_DEF_STATUS, ACC_RO, 0, 0);
     add_reg(REG_CNT_CLEAR, ACC_WO, 0, 0);
     add_reg(REG_OVF_COUNT, ACC_RO, 0, 0);
+    add_reg(REG_VERSION, ACC_RO, 32'h0001_0000, 0);
     for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
       add_reg(REG_CLASS_BASE + 12'(16 * class_id), ACC_RW, 0, 32'h80ff_ffff);
       add_reg(REG_CLASS_BASE + 12'(16 * class_id + 4), ACC_RO, 0, 0);
