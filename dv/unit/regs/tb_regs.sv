@@ -1,0 +1,608 @@
+// The C register header against the register table of the specification and wtn_top
+module tb_regs #(
+    parameter NUM_BANKS    = 16,
+    parameter SET_BITS     = 12,
+    parameter WAYS         = 4,
+    parameter V4_BITS      = 32,
+    parameter V6_BITS      = 128,
+    parameter VRF_BITS     = 10,
+    parameter NH_BITS      = 20,
+    parameter OVF_DEPTH    = 128,
+    parameter REPAIR_DEPTH = 4
+);
+
+  import "DPI-C" function int wtn_header_has(input string name);
+  import "DPI-C" function int unsigned wtn_header_value(input string name);
+  import "DPI-C" function int unsigned wtn_header_array(
+    input string name,
+    input int argument
+  );
+
+  // Figures from the interface specification
+  localparam SPEC_CLASSES = 8;
+  localparam SPEC_BANKS = 16;
+  localparam SPEC_COUNTERS = 15;
+  localparam SPEC_LATENCY = 12;
+  localparam [31:0] SPEC_ID = 32'h5754_4E01;
+  localparam [31:0] SPEC_VERSION = 32'h0001_0000;
+  localparam [31:0] SPEC_SCRUB_RATE = 256;
+  localparam INIT_CYCLES = (1 << ((SET_BITS > VRF_BITS) ? SET_BITS : VRF_BITS));
+
+  localparam [1:0] OKAY = 2'b00;
+  localparam [1:0] SLVERR = 2'b10;
+  localparam [1:0] DECERR = 2'b11;
+  localparam WATCHDOG_CYCLES = 200_000;
+
+  // Clock, reset, watchdog
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // DUT
+  logic s_search_ready;
+  logic m_result_valid;
+  logic [15:0] m_result_tag;
+  logic m_result_hit;
+  logic [7:0] m_result_len;
+  logic [NH_BITS-1:0] m_result_nh;
+  logic m_result_error;
+  logic s_cmd_tready;
+  logic m_cpl_tvalid;
+  logic [63:0] m_cpl_tdata;
+  logic m_cpl_tlast;
+  logic s_axil_awvalid = 1'b0;
+  logic s_axil_awready;
+  logic [11:0] s_axil_awaddr = '0;
+  logic s_axil_wvalid = 1'b0;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata = '0;
+  logic s_axil_bvalid;
+  logic s_axil_bready = 1'b0;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid = 1'b0;
+  logic s_axil_arready;
+  logic [11:0] s_axil_araddr = '0;
+  logic s_axil_rvalid;
+  logic s_axil_rready = 1'b0;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq;
+
+  wtn_top #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_search_valid (1'b0),
+      .s_search_ready (s_search_ready),
+      .s_search_vrf   ('0),
+      .s_search_family(1'b0),
+      .s_search_addr  ('0),
+      .s_search_tag   (16'd0),
+      .m_result_valid (m_result_valid),
+      .m_result_ready (1'b1),
+      .m_result_tag   (m_result_tag),
+      .m_result_hit   (m_result_hit),
+      .m_result_len   (m_result_len),
+      .m_result_nh    (m_result_nh),
+      .m_result_error (m_result_error),
+      .s_cmd_tvalid   (1'b0),
+      .s_cmd_tready   (s_cmd_tready),
+      .s_cmd_tdata    (64'd0),
+      .s_cmd_tlast    (1'b0),
+      .m_cpl_tvalid   (m_cpl_tvalid),
+      .m_cpl_tready   (1'b1),
+      .m_cpl_tdata    (m_cpl_tdata),
+      .m_cpl_tlast    (m_cpl_tlast),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awprot  (3'd0),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (4'hf),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arprot  (3'd0),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .irq            (irq)
+  );
+
+  int errors = 0;
+  int checks = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("ERROR [%0d] %s", cycle, message);
+  endfunction
+
+  function automatic void expect_equal(input string what, input longint unsigned seen,
+                                       input longint unsigned expected);
+    checks++;
+    if (seen != expected) fail($sformatf("%s is 0x%0h, expected 0x%0h", what, seen, expected));
+  endfunction
+
+  // AXI4-Lite master
+  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data,
+                            output logic [1:0] resp);
+    bit address_done = 0;
+    bit data_done = 0;
+    @(negedge clk);
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = data;
+    s_axil_bready  = 1'b1;
+    while (!(address_done && data_done)) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) address_done = 1;
+      if (s_axil_wvalid && s_axil_wready) data_done = 1;
+      @(negedge clk);
+      if (address_done) s_axil_awvalid = 1'b0;
+      if (data_done) s_axil_wvalid = 1'b0;
+    end
+    do @(posedge clk); while (!s_axil_bvalid);
+    resp = s_axil_bresp;
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data,
+                           output logic [1:0] resp, input bit now = 0);
+    if (!now) @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    do @(posedge clk); while (!s_axil_arready);
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b1;
+    do @(posedge clk); while (!s_axil_rvalid);
+    data = s_axil_rdata;
+    resp = s_axil_rresp;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic write_expect(input string name, input logic [11:0] addr, input logic [31:0] data,
+                              input logic [1:0] expected);
+    logic [1:0] resp;
+    axil_write(addr, data, resp);
+    expect_equal($sformatf("response to writing 0x%08h to %s at 0x%03h", data, name, addr), resp,
+                 expected);
+  endtask
+
+  task automatic read_expect(input string name, input logic [11:0] addr,
+                             input logic [31:0] expected);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read(addr, data, resp);
+    expect_equal($sformatf("response to reading %s at 0x%03h", name, addr), resp, OKAY);
+    expect_equal($sformatf("%s at 0x%03h", name, addr), data, expected);
+  endtask
+
+  // Header look-ups; a name the header lacks is an error
+  function automatic int unsigned header(input string name);
+    if (wtn_header_has(name) == 0) begin
+      fail($sformatf("the header has no %s", name));
+      return 32'hffff_ffff;
+    end
+    return wtn_header_value(name);
+  endfunction
+
+  function automatic int unsigned header_at(input string name, input int argument);
+    if (wtn_header_has(name) == 0) begin
+      fail($sformatf("the header has no %s", name));
+      return 32'hffff_ffff;
+    end
+    return wtn_header_array(name, argument);
+  endfunction
+
+  // Register table of the specification. Fields marks the bits that hold a
+  // field, which a read-write register keeps and every other bit reads 0.
+  typedef enum {
+    ACCESS_RO,
+    ACCESS_RW,
+    ACCESS_WO,
+    ACCESS_MIXED
+  } access_t;
+
+  typedef struct {
+    string name;
+    string macro;
+    int argument;
+    logic [11:0] spec_offset;
+    access_t access;
+    logic [31:0] reset_value;
+    logic [31:0] fields;
+    logic [11:0] offset;
+    logic [31:0] current;
+  } register_t;
+
+  register_t registers[$];
+
+  function automatic void add(input string name, input string macro, input int argument,
+                              input logic [11:0] spec_offset, input access_t access,
+                              input logic [31:0] reset_value, input logic [31:0] fields);
+    register_t entry;
+    entry.name = name;
+    entry.macro = macro;
+    entry.argument = argument;
+    entry.spec_offset = spec_offset;
+    entry.access = access;
+    entry.reset_value = reset_value;
+    entry.fields = fields;
+    entry.offset = '0;
+    entry.current = reset_value;
+    registers.push_back(entry);
+  endfunction
+
+  // STATUS after the init sweep reads init_done and idle. WO registers have
+  // no readable field, so they read 0.
+  function automatic void build_registers(input int banks);
+    logic [31:0] nh_field;
+    nh_field = (32'd1 << NH_BITS) - 1;
+    add("ID", "WTN_REG_ID", -1, 12'h000, ACCESS_RO, SPEC_ID, 32'hffff_ffff);
+    add("CTRL", "WTN_REG_CTRL", -1, 12'h004, ACCESS_RW, 0, 32'h0000_0001);
+    add("STATUS", "WTN_REG_STATUS", -1, 12'h008, ACCESS_RO, 32'h0000_0003, 32'h0000_ff1f);
+    add("PARAM0", "WTN_REG_PARAM0", -1, 12'h00C, ACCESS_RO, {
+        8'(VRF_BITS), 8'(WAYS), 8'(SET_BITS), 8'(NUM_BANKS)}, 32'hffff_ffff);
+    add("PARAM1", "WTN_REG_PARAM1", -1, 12'h010, ACCESS_RO, {
+        8'(SPEC_LATENCY), 8'(NH_BITS), 16'(OVF_DEPTH)}, 32'hffff_ffff);
+    add("IRQ_STATUS", "WTN_REG_IRQ_STATUS", -1, 12'h014, ACCESS_MIXED, 0, 32'h0000_0007);
+    add("IRQ_ENABLE", "WTN_REG_IRQ_ENABLE", -1, 12'h018, ACCESS_RW, 0, 32'h0000_0007);
+    add("SCRUB_RATE", "WTN_REG_SCRUB_RATE", -1, 12'h01C, ACCESS_RW, SPEC_SCRUB_RATE, 32'hffff_ffff);
+    add("FAULT_STAT", "WTN_REG_FAULT_STAT", -1, 12'h020, ACCESS_RO, 0, 32'hffff_001f);
+    add("FAULT_HEAD", "WTN_REG_FAULT_HEAD", -1, 12'h024, ACCESS_RO, 0, 32'h9fff_ffff);
+    add("FAULT_POP", "WTN_REG_FAULT_POP", -1, 12'h028, ACCESS_WO, 0, 0);
+    add("DEF_ADDR", "WTN_REG_DEF_ADDR", -1, 12'h030, ACCESS_RW, 0, 32'h0001_ffff);
+    add("DEF_DATA", "WTN_REG_DEF_DATA", -1, 12'h034, ACCESS_RW, 0, 32'h8000_0000 | nh_field);
+    add("DEF_CMD", "WTN_REG_DEF_CMD", -1, 12'h038, ACCESS_WO, 0, 0);
+    add("DEF_STATUS", "WTN_REG_DEF_STATUS", -1, 12'h03C, ACCESS_RO, 0, 32'h0000_0007);
+    add("CNT_CLEAR", "WTN_REG_CNT_CLEAR", -1, 12'h040, ACCESS_WO, 0, 0);
+    add("OVF_COUNT", "WTN_REG_OVF_COUNT", -1, 12'h044, ACCESS_RO, 0, 32'hffff_ffff);
+    add("VERSION", "WTN_REG_VERSION", -1, 12'h048, ACCESS_RO, SPEC_VERSION, 32'hffff_ffff);
+    for (int c = 0; c < SPEC_CLASSES; c++) begin
+      add($sformatf("CLASS_CFG %0d", c), "WTN_REG_CLASS_CFG", c, 12'(12'h100 + 16 * c), ACCESS_RW,
+          0, 32'h80ff_ffff);
+      add($sformatf("CLASS_OCC %0d", c), "WTN_REG_CLASS_OCC", c, 12'(12'h104 + 16 * c), ACCESS_RO,
+          0, 32'hffff_ffff);
+    end
+    for (int b = 0; b < banks; b++) begin
+      add($sformatf("BANK_OWNER %0d", b), "WTN_REG_BANK_OWNER", b, 12'(12'h200 + 4 * b), ACCESS_RW,
+          0, 32'h8000_0007);
+    end
+    for (int n = 0; n < SPEC_COUNTERS; n++) begin
+      add($sformatf("COUNTER %0d", n), "WTN_REG_COUNTER", n, 12'(12'h300 + 4 * n), ACCESS_RO, 0,
+          32'hffff_ffff);
+    end
+  endfunction
+
+  // Fields of the specification's register and counter tables, with the
+  // header macros that name them. A single-bit field has no shift macro.
+  typedef struct {
+    string mask_macro;
+    string shift_macro;
+    int lsb;
+    int width;
+  } field_t;
+
+  field_t fields[$];
+
+  function automatic void add_field(input string mask_macro, input string shift_macro,
+                                    input int lsb, input int width);
+    field_t entry;
+    entry.mask_macro = mask_macro;
+    entry.shift_macro = shift_macro;
+    entry.lsb = lsb;
+    entry.width = width;
+    fields.push_back(entry);
+  endfunction
+
+  function automatic void build_fields();
+    add_field("WTN_CTRL_ENABLE", "", 0, 1);
+    add_field("WTN_STATUS_INIT_DONE", "", 0, 1);
+    add_field("WTN_STATUS_IDLE", "", 1, 1);
+    add_field("WTN_STATUS_CONFIG_ERROR", "", 2, 1);
+    add_field("WTN_STATUS_SWEEPING", "", 3, 1);
+    add_field("WTN_STATUS_ENABLED", "", 4, 1);
+    add_field("WTN_STATUS_DENSITY_MASK", "WTN_STATUS_DENSITY_SHIFT", 8, 8);
+    add_field("WTN_PARAM0_NUM_BANKS_MASK", "WTN_PARAM0_NUM_BANKS_SHIFT", 0, 8);
+    add_field("WTN_PARAM0_SET_BITS_MASK", "WTN_PARAM0_SET_BITS_SHIFT", 8, 8);
+    add_field("WTN_PARAM0_WAYS_MASK", "WTN_PARAM0_WAYS_SHIFT", 16, 8);
+    add_field("WTN_PARAM0_VRF_BITS_MASK", "WTN_PARAM0_VRF_BITS_SHIFT", 24, 8);
+    add_field("WTN_PARAM1_OVF_DEPTH_MASK", "WTN_PARAM1_OVF_DEPTH_SHIFT", 0, 16);
+    add_field("WTN_PARAM1_NH_BITS_MASK", "WTN_PARAM1_NH_BITS_SHIFT", 16, 8);
+    add_field("WTN_PARAM1_LATENCY_MASK", "WTN_PARAM1_LATENCY_SHIFT", 24, 8);
+    add_field("WTN_IRQ_FAULT_PENDING", "", 0, 1);
+    add_field("WTN_IRQ_FAULT_OVERFLOW", "", 1, 1);
+    add_field("WTN_IRQ_REPORT_DROPPED", "", 2, 1);
+    add_field("WTN_IRQ_ALL", "", 0, 3);
+    add_field("WTN_FAULT_STAT_ENTRIES_MASK", "WTN_FAULT_STAT_ENTRIES_SHIFT", 0, 5);
+    add_field("WTN_FAULT_STAT_LOST_MASK", "WTN_FAULT_STAT_LOST_SHIFT", 16, 16);
+    add_field("WTN_FAULT_HEAD_VALID", "", 31, 1);
+    add_field("WTN_FAULT_HEAD_BANK_MASK", "WTN_FAULT_HEAD_BANK_SHIFT", 24, 5);
+    add_field("WTN_FAULT_HEAD_WAY_MASK", "WTN_FAULT_HEAD_WAY_SHIFT", 16, 8);
+    add_field("WTN_FAULT_HEAD_SET_MASK", "WTN_FAULT_HEAD_SET_SHIFT", 0, 16);
+    add_field("WTN_DEF_ADDR_VRF_MASK", "WTN_DEF_ADDR_VRF_SHIFT", 0, 16);
+    add_field("WTN_DEF_ADDR_FAMILY", "", 16, 1);
+    add_field("WTN_DEF_DATA_VALID", "", 31, 1);
+    add_field("WTN_DEF_STATUS_BUSY", "", 0, 1);
+    add_field("WTN_DEF_STATUS_ERR_MASK", "WTN_DEF_STATUS_ERR_SHIFT", 1, 2);
+    add_field("WTN_CLASS_MIN_LEN_MASK", "WTN_CLASS_MIN_LEN_SHIFT", 0, 8);
+    add_field("WTN_CLASS_MAX_LEN_MASK", "WTN_CLASS_MAX_LEN_SHIFT", 8, 8);
+    add_field("WTN_CLASS_INDEX_END_MASK", "WTN_CLASS_INDEX_END_SHIFT", 16, 8);
+    add_field("WTN_CLASS_ENABLED", "", 31, 1);
+    add_field("WTN_OWNER_CLASS_MASK", "WTN_OWNER_CLASS_SHIFT", 0, 3);
+    add_field("WTN_OWNER_OWNED", "", 31, 1);
+    add_field("WTN_VERSION_MAJOR_MASK", "WTN_VERSION_MAJOR_SHIFT", 16, 16);
+    add_field("WTN_VERSION_MINOR_MASK", "WTN_VERSION_MINOR_SHIFT", 0, 16);
+  endfunction
+
+  // Header against the specification, without the DUT
+  task automatic check_header();
+    string counter_names[SPEC_COUNTERS] = '{
+        "WTN_CNT_SEARCHES",
+        "WTN_CNT_HITS",
+        "WTN_CNT_ERR_RESULTS",
+        "WTN_CNT_CMD_OK",
+        "WTN_CNT_CMD_EXISTS",
+        "WTN_CNT_CMD_NOT_FOUND",
+        "WTN_CNT_CMD_FULL",
+        "WTN_CNT_CMD_BAD_COMMAND",
+        "WTN_CNT_CMD_DISABLED",
+        "WTN_CNT_MAINT_CMD",
+        "WTN_CNT_CORRECTED",
+        "WTN_CNT_UNCORRECTABLE",
+        "WTN_CNT_DROPPED",
+        "WTN_CNT_SCRUB_PASSES",
+        "WTN_CNT_REPAIRS"
+    };
+    register_t configured[$];
+
+    // Every register and array element at the full size
+    configured = registers;
+    registers.delete();
+    build_registers(SPEC_BANKS);
+    foreach (registers[index]) begin
+      int unsigned offset;
+      if (registers[index].argument < 0) offset = header(registers[index].macro);
+      else offset = header_at(registers[index].macro, registers[index].argument);
+      expect_equal($sformatf("header offset of %s", registers[index].name), offset,
+                   registers[index].spec_offset);
+    end
+    registers = configured;
+
+    foreach (counter_names[n]) expect_equal(counter_names[n], header(counter_names[n]), n);
+    expect_equal("WTN_NUM_COUNTERS", header("WTN_NUM_COUNTERS"), SPEC_COUNTERS);
+
+    foreach (fields[index]) begin
+      logic [31:0] mask;
+      mask = ((33'd1 << fields[index].width) - 1) << fields[index].lsb;
+      expect_equal(fields[index].mask_macro, header(fields[index].mask_macro), mask);
+      if (fields[index].shift_macro != "")
+        expect_equal(fields[index].shift_macro, header(fields[index].shift_macro),
+                     fields[index].lsb);
+    end
+    for (int nh_bits = 1; nh_bits < 32; nh_bits++) begin
+      expect_equal($sformatf("WTN_DEF_DATA_NH_MASK(%0d)", nh_bits), header_at(
+                   "WTN_DEF_DATA_NH_MASK", nh_bits), (33'd1 << nh_bits) - 1);
+    end
+    expect_equal("WTN_DEF_DATA_NH_SHIFT", header("WTN_DEF_DATA_NH_SHIFT"), 0);
+
+    expect_equal("WTN_ID_VALUE", header("WTN_ID_VALUE"), SPEC_ID);
+    expect_equal("WTN_VERSION_VALUE", header("WTN_VERSION_VALUE"), SPEC_VERSION);
+    expect_equal("WTN_SCRUB_RATE_RESET", header("WTN_SCRUB_RATE_RESET"), SPEC_SCRUB_RATE);
+    expect_equal("WTN_RESULT_LATENCY", header("WTN_RESULT_LATENCY"), SPEC_LATENCY);
+    expect_equal("WTN_NUM_CLASSES", header("WTN_NUM_CLASSES"), SPEC_CLASSES);
+    expect_equal("WTN_FAMILY_CLASSES", header("WTN_FAMILY_CLASSES"), 4);
+    expect_equal("WTN_FIRST_V6_CLASS", header("WTN_FIRST_V6_CLASS"), 4);
+    expect_equal("WTN_FAULT_DEPTH", header("WTN_FAULT_DEPTH"), 16);
+    expect_equal("WTN_DEF_CMD_READ", header("WTN_DEF_CMD_READ"), 1);
+    expect_equal("WTN_DEF_CMD_WRITE", header("WTN_DEF_CMD_WRITE"), 2);
+    expect_equal("WTN_CNT_CLEAR_ALL", header("WTN_CNT_CLEAR_ALL"), 1);
+  endtask
+
+  function automatic logic [11:0] offset_of(input string macro);
+    return 12'(header(macro));
+  endfunction
+
+  function automatic int find(input string name);
+    foreach (registers[index]) if (registers[index].name == name) return index;
+    fail($sformatf("no register %s in the table", name));
+    return 0;
+  endfunction
+
+  function automatic bit is_mapped(input logic [11:0] addr);
+    foreach (registers[index]) if (registers[index].offset == addr) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic read_every_register(input string when);
+    foreach (registers[index])
+      read_expect($sformatf("%s %s", registers[index].name, when), registers[index].offset,
+                  registers[index].current);
+  endtask
+
+  // Header fields applied to the values read from the DUT
+  task automatic check_decoded_fields();
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    axil_read(offset_of("WTN_REG_PARAM0"), data, resp);
+    expect_equal("PARAM0 NUM_BANKS through the header", (data & header("WTN_PARAM0_NUM_BANKS_MASK"
+                 )) >> header("WTN_PARAM0_NUM_BANKS_SHIFT"), NUM_BANKS);
+    expect_equal("PARAM0 SET_BITS through the header", (data & header("WTN_PARAM0_SET_BITS_MASK"
+                 )) >> header("WTN_PARAM0_SET_BITS_SHIFT"), SET_BITS);
+    expect_equal("PARAM0 WAYS through the header", (data & header("WTN_PARAM0_WAYS_MASK"
+                 )) >> header("WTN_PARAM0_WAYS_SHIFT"), WAYS);
+    expect_equal("PARAM0 VRF_BITS through the header", (data & header("WTN_PARAM0_VRF_BITS_MASK"
+                 )) >> header("WTN_PARAM0_VRF_BITS_SHIFT"), VRF_BITS);
+    axil_read(offset_of("WTN_REG_PARAM1"), data, resp);
+    expect_equal("PARAM1 OVF_DEPTH through the header", (data & header("WTN_PARAM1_OVF_DEPTH_MASK"
+                 )) >> header("WTN_PARAM1_OVF_DEPTH_SHIFT"), OVF_DEPTH);
+    expect_equal("PARAM1 NH_BITS through the header", (data & header("WTN_PARAM1_NH_BITS_MASK"
+                 )) >> header("WTN_PARAM1_NH_BITS_SHIFT"), NH_BITS);
+    expect_equal("PARAM1 latency through the header", (data & header("WTN_PARAM1_LATENCY_MASK"
+                 )) >> header("WTN_PARAM1_LATENCY_SHIFT"), header("WTN_RESULT_LATENCY"));
+    axil_read(offset_of("WTN_REG_VERSION"), data, resp);
+    expect_equal("VERSION through the header", data, header("WTN_VERSION_VALUE"));
+    expect_equal("VERSION major", (data & header("WTN_VERSION_MAJOR_MASK")) >> header(
+                 "WTN_VERSION_MAJOR_SHIFT"), 1);
+    expect_equal("VERSION minor", (data & header("WTN_VERSION_MINOR_MASK")) >> header(
+                 "WTN_VERSION_MINOR_SHIFT"), 0);
+    axil_read(offset_of("WTN_REG_ID"), data, resp);
+    expect_equal("ID through the header", data, header("WTN_ID_VALUE"));
+    axil_read(offset_of("WTN_REG_SCRUB_RATE"), data, resp);
+    expect_equal("SCRUB_RATE through the header", data, header("WTN_SCRUB_RATE_RESET"));
+    axil_read(offset_of("WTN_REG_STATUS"), data, resp);
+    expect_equal("STATUS.init_done through the header", data & header("WTN_STATUS_INIT_DONE"),
+                 header("WTN_STATUS_INIT_DONE"));
+  endtask
+
+  // Access types, at the header's offsets
+  task automatic check_access();
+    int scrub;
+    int clear;
+
+    // Stop the scrubber and zero the counters first, so that no scrub pass
+    // is counted while the counters are compared. The wait lets a scrub read
+    // already issued leave the pipeline before the clear.
+    scrub = find("SCRUB_RATE");
+    clear = find("CNT_CLEAR");
+    write_expect("SCRUB_RATE", registers[scrub].offset, 0, OKAY);
+    registers[scrub].current = 0;
+    repeat (4 * SPEC_LATENCY) @(posedge clk);
+    write_expect("CNT_CLEAR", registers[clear].offset, header("WTN_CNT_CLEAR_ALL"), OKAY);
+
+    foreach (registers[index]) begin
+      string name;
+      logic [11:0] offset;
+      name   = registers[index].name;
+      offset = registers[index].offset;
+      case (registers[index].access)
+        ACCESS_RO: begin
+          write_expect(name, offset, 32'hffff_ffff, SLVERR);
+          read_expect({name, " after a refused write"}, offset, registers[index].current);
+        end
+        ACCESS_RW: begin
+          // Setting CTRL.enable would start the enable check, so CTRL only
+          // shows that its reserved bits are dropped
+          logic [31:0] pattern;
+          pattern = (name == "CTRL") ? 32'hffff_fffe : 32'hffff_ffff;
+          write_expect(name, offset, pattern, OKAY);
+          read_expect({name, " after writing ones"}, offset, pattern & registers[index].fields);
+          write_expect(name, offset, registers[index].current, OKAY);
+          read_expect({name, " restored"}, offset, registers[index].current);
+        end
+        ACCESS_MIXED: begin
+          write_expect(name, offset, 32'hffff_ffff, OKAY);
+          read_expect({name, " after writing ones"}, offset, registers[index].current);
+        end
+        ACCESS_WO: begin
+          if (name == "DEF_CMD") begin
+            logic [31:0] busy;
+            logic [1:0] resp;
+            int waited = 0;
+            write_expect(name, offset, header("WTN_DEF_CMD_READ"), OKAY);
+            do begin
+              axil_read(registers[find("DEF_STATUS")].offset, busy, resp);
+              waited++;
+            end while ((busy & header(
+                "WTN_DEF_STATUS_BUSY"
+            )) != 0 && waited < 1000);
+          end else begin
+            write_expect(name, offset, (name == "CNT_CLEAR") ? header("WTN_CNT_CLEAR_ALL") : 32'd1,
+                         OKAY);
+          end
+          read_expect(name, offset, 0);
+        end
+        default: ;
+      endcase
+    end
+  endtask
+
+  // Every other word of the 4 KB window
+  task automatic check_unmapped();
+    int unmapped = 0;
+    for (int word = 0; word < 1024; word++) begin
+      logic [11:0] addr;
+      logic [31:0] data;
+      logic [ 1:0] resp;
+      addr = 12'(word * 4);
+      if (is_mapped(addr)) continue;
+      unmapped++;
+      axil_read(addr, data, resp);
+      expect_equal($sformatf("response to reading unmapped 0x%03h", addr), resp, DECERR);
+      write_expect("an unmapped word", addr, 32'hffff_ffff, DECERR);
+    end
+    $display("[%0d] %0d unmapped words answered", cycle, unmapped);
+  endtask
+
+  initial begin
+    logic [31:0] data;
+    logic [ 1:0] resp;
+
+    build_registers(NUM_BANKS);
+    build_fields();
+    check_header();
+    foreach (registers[index]) begin
+      if (registers[index].argument < 0)
+        registers[index].offset = offset_of(registers[index].macro);
+      else
+        registers[index].offset = 12'(header_at(registers[index].macro, registers[index].argument));
+    end
+    $display("[%0d] header checked against %0d registers and %0d fields", cycle, registers.size(),
+             fields.size());
+
+    // Reset, then a read in the first cycle after it
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    axil_read(offset_of("WTN_REG_ID"), data, resp, 1);
+    expect_equal("response to reading ID in the first cycle after reset", resp, OKAY);
+    expect_equal("ID in the first cycle after reset", data, SPEC_ID);
+
+    // Wait for the init sweep
+    repeat (INIT_CYCLES + 64) @(posedge clk);
+    read_expect("STATUS after the init sweep", offset_of("WTN_REG_STATUS"), registers[find("STATUS"
+                )].reset_value);
+
+    // The scrubber at its reset rate ends its first pass 2^SET_BITS ticks
+    // after reset, long after these reads, so every counter still reads 0
+    read_every_register("at reset");
+    check_decoded_fields();
+    check_access();
+    check_unmapped();
+    read_every_register("at the end");
+
+    if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
+    else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule
