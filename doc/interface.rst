@@ -633,7 +633,7 @@ Requests                           Outcome
 ================================== =================================================
 search and a write of its row      decided by cycle order; the search sees the row
                                    before or after the write, never a mix
-s_axil default write and /0 command both use maintenance cycles; the order is free
+DEF_CMD write and /0 command       both use maintenance cycles; the order is free
                                    and each is applied whole
 two s_axil default accesses        the second is refused (SLVERR) while the first
                                    is busy
@@ -646,3 +646,80 @@ repair and a command on one row    never interleaved; each finishes its
 FAULT_POP while a fault arrives    the pop removes the old head, the new entry is
                                    kept
 ================================== =================================================
+
+Integration
+-----------
+
+The block is ``wtn_top``, written in Verilog-2005. ``rtl/wtn.f`` lists its
+files in compile order and adds ``rtl`` as the include directory for
+``wtn_defs.vh``. Every port belongs to the one clock, ``clk``, which runs at
+320 MHz. ``rst_n`` is synchronous and active low, so it must be asserted and
+released in step with ``clk``. The block has no reset synchronizer of its own.
+
+SRAM macros
+~~~~~~~~~~~
+
+Every RAM of the block is an instance of ``wtn_ram_sp``. A RAM of at most
+4,096 bits is always built from flip-flops. With ``WTN_ASAP7_MACROS`` defined,
+each larger RAM is tiled from the ASAP7 fakeram7 macros that ``syn/config.mk``
+names in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Without the define every
+RAM is a behavioural array, which is how the tests build the block.
+
+================ ================= ========================================== =========
+RAM              Depth x width     Macros                                     Instances
+================ ================= ========================================== =========
+bank row         2^SET_BITS x 288  fakeram7_256x256 and fakeram7_256x32 for   NUM_BANKS
+                                   every 256 sets
+default table    2^VRF_BITS x 27   fakeram7_64x28 for every 64 VRFs, with     2
+                                   the top bit written 0 and never read
+================ ================= ========================================== =========
+
+The high address bits pick one group of macros, and only that group's chip
+enable is raised. A registered one-hot select takes the group's read data in
+the following cycle. The full configuration needs 544 macros (32 per bank and 16
+per default table) and the pnr size 24. The tiling only knows these two
+shapes, so a macro build needs WAYS = 4 and NH_BITS = 20. Any other RAM above
+4,096 bits stops elaboration with the module name
+``wtn_ram_sp_no_fakeram7_tiling``.
+
+The platform has no simulation models for these macros, so ``dv/fakeram``
+holds our behavioural models with the same ports. Each is one port with no
+write mask. A read with ``ce_in`` high and ``we_in`` low updates ``rd_out`` at
+the clock edge, ``rd_out`` holds otherwise, and the contents are random at time
+zero. A simulation of the macro build compiles these files with the RTL, as
+the ram_tiled test and the macro build of make lint do.
+
+Sizes
+~~~~~
+
+The block is verified at the full and reduced configurations of the parameter
+table above, and synthesized whole at a third size, the pnr size, for the
+layout. Other parameter sets have not been tested. VRF_BITS must not exceed
+SET_BITS, because the init sweep and the scrubber reach the default entries of
+a VRF through the set of the same number, and elaboration stops otherwise.
+
+======= =============================================== ===========================
+Size    Parameters                                      Run by
+======= =============================================== ===========================
+full    the defaults                                    make lint, make elab,
+                                                        make test, make synth
+reduced NUM_BANKS=2 SET_BITS=3 WAYS=2 V4_BITS=8         make lint, make elab,
+        V6_BITS=8 VRF_BITS=2 NH_BITS=4 OVF_DEPTH=4      make test, make formal
+        REPAIR_DEPTH=2
+pnr     NUM_BANKS=2 SET_BITS=9 VRF_BITS=9 OVF_DEPTH=16, make synth-pnr
+        the rest at full size
+======= =============================================== ===========================
+
+First runs
+~~~~~~~~~~
+
+An integrator should start with ``make lint``, ``make elab`` and ``make test``,
+which CI runs on every change. make lint parses the design as Verilog-2005 with
+Verilator and Icarus and checks it with Verilator ``-Wall`` and slang at the
+full and reduced sizes and for the macro build. make elab reads the whole
+design into Yosys and fails on a latch, a combinational loop, an undriven or
+multiply driven net, or an initial value. ``make test TESTS_ONLY="regs"`` runs
+one test, and the regs test is a quick check that ``sw/wtn_regs.h`` matches the
+register map. The sign-off targets run outside CI and need ``FLOW_HOME`` set to
+the OpenROAD flow scripts: make synth at full size, unit by unit, then make
+synth-pnr on the whole design at the pnr size.
