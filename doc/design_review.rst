@@ -29,7 +29,10 @@ DR4       Enable cleared during a long insert, a bank moved to     high     disa
                                                                             and idle; enable after a change clears the
                                                                             banks and the overflow store
 DR5       A four-way class on two banks, an IPv4 class on one,     high     per-width minimum banks and fixed-tag bits;   csr (status
-          or an empty fixed tag fills far below 85%.                        a per-class density warning bit               bits); top_fill
+          or an empty fixed tag fills far below 85%.                        a per-class density warning bit               bits), top_fill_v4,
+                                                                                                                          top_fill_v6s,
+                                                                                                                          top_fill_v6l,
+                                                                                                                          top_fill_vrf
 DR6       An expansion failing on a late copy after a search      medium   superseded by R4: copies stay hidden behind   engines; top_corner
           matched an early one; removing copies before the                 the pending register until all are placed     (expansion with the
           overflow write makes the route vanish.                                                                         overflow store full)
