@@ -450,38 +450,34 @@ module tb_regs #(
   endtask
 
   // Header fields applied to the values read from the DUT
+  function automatic int unsigned field_of(input logic [31:0] data, input string field);
+    return (data & header({field, "_MASK"})) >> header({field, "_SHIFT"});
+  endfunction
+
   task automatic check_decoded_fields();
     logic [31:0] data;
-    logic [ 1:0] resp;
+    logic [1:0] resp;
+    int unsigned init_done;
     axil_read(offset_of("WTN_REG_PARAM0"), data, resp);
-    expect_equal("PARAM0 NUM_BANKS through the header", (data & header("WTN_PARAM0_NUM_BANKS_MASK"
-                 )) >> header("WTN_PARAM0_NUM_BANKS_SHIFT"), NUM_BANKS);
-    expect_equal("PARAM0 SET_BITS through the header", (data & header("WTN_PARAM0_SET_BITS_MASK"
-                 )) >> header("WTN_PARAM0_SET_BITS_SHIFT"), SET_BITS);
-    expect_equal("PARAM0 WAYS through the header", (data & header("WTN_PARAM0_WAYS_MASK"
-                 )) >> header("WTN_PARAM0_WAYS_SHIFT"), WAYS);
-    expect_equal("PARAM0 VRF_BITS through the header", (data & header("WTN_PARAM0_VRF_BITS_MASK"
-                 )) >> header("WTN_PARAM0_VRF_BITS_SHIFT"), VRF_BITS);
+    expect_equal("PARAM0 NUM_BANKS", field_of(data, "WTN_PARAM0_NUM_BANKS"), NUM_BANKS);
+    expect_equal("PARAM0 SET_BITS", field_of(data, "WTN_PARAM0_SET_BITS"), SET_BITS);
+    expect_equal("PARAM0 WAYS", field_of(data, "WTN_PARAM0_WAYS"), WAYS);
+    expect_equal("PARAM0 VRF_BITS", field_of(data, "WTN_PARAM0_VRF_BITS"), VRF_BITS);
     axil_read(offset_of("WTN_REG_PARAM1"), data, resp);
-    expect_equal("PARAM1 OVF_DEPTH through the header", (data & header("WTN_PARAM1_OVF_DEPTH_MASK"
-                 )) >> header("WTN_PARAM1_OVF_DEPTH_SHIFT"), OVF_DEPTH);
-    expect_equal("PARAM1 NH_BITS through the header", (data & header("WTN_PARAM1_NH_BITS_MASK"
-                 )) >> header("WTN_PARAM1_NH_BITS_SHIFT"), NH_BITS);
-    expect_equal("PARAM1 latency through the header", (data & header("WTN_PARAM1_LATENCY_MASK"
-                 )) >> header("WTN_PARAM1_LATENCY_SHIFT"), header("WTN_RESULT_LATENCY"));
+    expect_equal("PARAM1 OVF_DEPTH", field_of(data, "WTN_PARAM1_OVF_DEPTH"), OVF_DEPTH);
+    expect_equal("PARAM1 NH_BITS", field_of(data, "WTN_PARAM1_NH_BITS"), NH_BITS);
+    expect_equal("PARAM1 latency", field_of(data, "WTN_PARAM1_LATENCY"), SPEC_LATENCY);
     axil_read(offset_of("WTN_REG_VERSION"), data, resp);
-    expect_equal("VERSION through the header", data, header("WTN_VERSION_VALUE"));
-    expect_equal("VERSION major", (data & header("WTN_VERSION_MAJOR_MASK")) >> header(
-                 "WTN_VERSION_MAJOR_SHIFT"), 1);
-    expect_equal("VERSION minor", (data & header("WTN_VERSION_MINOR_MASK")) >> header(
-                 "WTN_VERSION_MINOR_SHIFT"), 0);
+    expect_equal("VERSION against WTN_VERSION_VALUE", data, header("WTN_VERSION_VALUE"));
+    expect_equal("VERSION major", field_of(data, "WTN_VERSION_MAJOR"), 1);
+    expect_equal("VERSION minor", field_of(data, "WTN_VERSION_MINOR"), 0);
     axil_read(offset_of("WTN_REG_ID"), data, resp);
-    expect_equal("ID through the header", data, header("WTN_ID_VALUE"));
+    expect_equal("ID against WTN_ID_VALUE", data, header("WTN_ID_VALUE"));
     axil_read(offset_of("WTN_REG_SCRUB_RATE"), data, resp);
-    expect_equal("SCRUB_RATE through the header", data, header("WTN_SCRUB_RATE_RESET"));
+    expect_equal("SCRUB_RATE against WTN_SCRUB_RATE_RESET", data, header("WTN_SCRUB_RATE_RESET"));
     axil_read(offset_of("WTN_REG_STATUS"), data, resp);
-    expect_equal("STATUS.init_done through the header", data & header("WTN_STATUS_INIT_DONE"),
-                 header("WTN_STATUS_INIT_DONE"));
+    init_done = header("WTN_STATUS_INIT_DONE");
+    expect_equal("STATUS.init_done", data & init_done, init_done);
   endtask
 
   // Access types, at the header's offsets
@@ -525,16 +521,17 @@ module tb_regs #(
         end
         ACCESS_WO: begin
           if (name == "DEF_CMD") begin
-            logic [31:0] busy;
+            logic [31:0] def_status;
             logic [1:0] resp;
+            int unsigned busy;
             int waited = 0;
+            busy = header("WTN_DEF_STATUS_BUSY");
             write_expect(name, offset, header("WTN_DEF_CMD_READ"), OKAY);
             do begin
-              axil_read(registers[find("DEF_STATUS")].offset, busy, resp);
+              axil_read(registers[find("DEF_STATUS")].offset, def_status, resp);
               waited++;
-            end while ((busy & header(
-                "WTN_DEF_STATUS_BUSY"
-            )) != 0 && waited < 1000);
+            end while ((def_status & busy) != 0 && waited < 1000);
+            if ((def_status & busy) != 0) fail("DEF_STATUS.busy stays set after a DEF_CMD read");
           end else begin
             write_expect(name, offset, (name == "CNT_CLEAR") ? header("WTN_CNT_CLEAR_ALL") : 32'd1,
                          OKAY);
@@ -546,7 +543,7 @@ module tb_regs #(
     end
   endtask
 
-  // Every other word of the 4 KB window
+  // Unmapped words of the 4 KB window
   task automatic check_unmapped();
     int unmapped = 0;
     for (int word = 0; word < 1024; word++) begin
@@ -565,7 +562,8 @@ module tb_regs #(
 
   initial begin
     logic [31:0] data;
-    logic [ 1:0] resp;
+    logic [1:0] resp;
+    int status;
 
     build_registers(NUM_BANKS);
     build_fields();
@@ -589,8 +587,9 @@ module tb_regs #(
 
     // Wait for the init sweep
     repeat (INIT_CYCLES + 64) @(posedge clk);
-    read_expect("STATUS after the init sweep", offset_of("WTN_REG_STATUS"), registers[find("STATUS"
-                )].reset_value);
+    status = find("STATUS");
+    read_expect("STATUS after the init sweep", registers[status].offset,
+                registers[status].reset_value);
 
     // The scrubber at its reset rate ends its first pass 2^SET_BITS ticks
     // after reset, long after these reads, so every counter still reads 0
