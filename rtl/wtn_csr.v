@@ -255,12 +255,11 @@ module wtn_csr #(
   wire aw_def_cmd = aw_addr_reg[11:2] == REG_DEF_CMD[11:2];
   wire aw_cnt_clear = aw_addr_reg[11:2] == REG_CNT_CLEAR[11:2];
 
-  wire aw_read_only = aw_addr_reg[11:2] == REG_ID[11:2] ||
+  wire aw_read_only = aw_class_occ || aw_counter || aw_addr_reg[11:2] == REG_ID[11:2] ||
       aw_addr_reg[11:2] == REG_STATUS[11:2] || aw_addr_reg[11:2] == REG_PARAM0[11:2] ||
       aw_addr_reg[11:2] == REG_PARAM1[11:2] || aw_addr_reg[11:2] == REG_FAULT_STAT[11:2] ||
       aw_addr_reg[11:2] == REG_FAULT_HEAD[11:2] || aw_addr_reg[11:2] == REG_DEF_STATUS[11:2] ||
-      aw_addr_reg[11:2] == REG_OVF_COUNT[11:2] || aw_addr_reg[11:2] == REG_VERSION[11:2] ||
-      aw_class_occ || aw_counter;
+      aw_addr_reg[11:2] == REG_OVF_COUNT[11:2] || aw_addr_reg[11:2] == REG_VERSION[11:2];
   wire aw_writable = aw_ctrl || aw_irq_status || aw_irq_enable || aw_scrub || aw_fault_pop ||
       aw_def_addr || aw_def_data || aw_def_cmd || aw_cnt_clear || aw_class_cfg || aw_owner;
   wire aw_mapped = aw_read_only || aw_writable;
