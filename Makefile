@@ -34,7 +34,15 @@ TEST_RUN_ID    := $(shell date +%s%N)
 BUILD_DIR      ?= build
 TEST_OUT       := $(BUILD_DIR)/test
 
-export BUILD_JOBS RUN_TIMEOUT BUILD_TIMEOUT TEST_RUN_ID BUILD_DIR TEST_OUT
+# make test COVERAGE=1 builds instrumented copies of the tests under a folder
+# of their own, one data file per run, which make coverage merges
+COVERAGE       ?= 0
+COVERAGE_DIR   := $(BUILD_DIR)/coverage
+ifeq ($(COVERAGE),1)
+TEST_OUT       := $(COVERAGE_DIR)/test
+endif
+
+export BUILD_JOBS RUN_TIMEOUT BUILD_TIMEOUT TEST_RUN_ID BUILD_DIR TEST_OUT COVERAGE
 
 # Compiler cache shared by every test build, mutant copies included. Most of
 # a build is the Verilator runtime and unchanged modules, so this pays off.
@@ -43,7 +51,7 @@ export OBJCACHE   ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
-.PHONY: all test churn fill flood lint elab formal mutants synth synth-units synth-pnr clean FORCE
+.PHONY: all test coverage churn fill flood lint elab formal mutants synth synth-units synth-pnr clean FORCE
 
 all: lint elab test
 
@@ -57,6 +65,17 @@ test:
 $(TEST_OUT)/%.result: FORCE
 	@TEST_TOP='$($*_TOP)' TEST_SRCS='$($*_SRCS)' TEST_FLAGS='$($*_FLAGS)' \
 	  TEST_ARGS='$($*_ARGS)' TEST_BUILD='$($*_BUILD)' scripts/run_test.sh $*
+
+# Line and branch coverage of rtl/ and the cover points, merged over every
+# test of make test COVERAGE=1. COVERAGE_REUSE=1 reports on the data of the
+# run just made instead of running the tests again.
+coverage:
+	@status=0; \
+	if [ "$(COVERAGE_REUSE)" != 1 ]; then \
+	  $(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	fi; \
+	python3 scripts/coverage.py --dir "$(COVERAGE_DIR)" --tests "$(SELECTED_TESTS)" || status=1; \
+	exit $$status
 
 # Figures too long for CI: the 20,000-operation churn and the exact dense
 # fills, one insert at a time

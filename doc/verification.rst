@@ -291,6 +291,47 @@ other points are steps of the directed tests above.
 * Reset during a command packet, during a result burst, and with completions
   waiting.
 
+Coverage
+--------
+
+Line and branch coverage of ``rtl/`` comes from the same runs as the tests.
+``make test COVERAGE=1`` builds every test with Verilator's
+``--coverage-line`` and ``--coverage-user`` into builds of its own under
+``build/coverage/test``, and each run writes its own data file there. The
+Verilator configuration file ``dv/coverage/coverage.vlt`` turns line coverage
+off in ``dv/``, so the checkers, the testbench and the fakeram models add no
+points of their own but keep their cover properties and covergroups.
+``make coverage`` runs those tests, merges the data files with
+``verilator_coverage --write`` and reports. CI runs ``make test COVERAGE=1``
+once for the tally and then ``make coverage COVERAGE_REUSE=1``, which reports
+on the data of that run instead of running the tests again.
+
+``scripts/coverage.py`` folds every instance and both configurations onto the
+source. A line is reached when any statement that Verilator places on it ran.
+A branch is an arm of an ``if``, a ``case`` item or one side of a ``?:``, and
+it is covered when it was taken at least once. The report is printed and
+written to ``build/coverage/report.txt``. It gives both figures for every file
+of ``rtl/`` and in total, lists every unreached line and branch with its
+source text, and lists every cover point with its count. Any user coverage
+point (a ``cover property``) and any covergroup bin in the merged data is a
+cover point, because ``get_coverage()`` returns 0 in Verilator. Ignore bins
+are listed but not required.
+
+``make coverage`` fails when any of these holds:
+
+* lines or branches in total are below 90%;
+* a cover point was never hit, or an illegal bin was hit;
+* an exclusion matches no point;
+* a test of the run left no data file. A failing test listed in
+  ``dv/known_issues.txt`` is named in the report and left out of the figures,
+  because Verilator writes no data after ``$fatal``.
+
+Every exclusion is one line of ``dv/coverage/exclusions.txt`` with the file,
+the line or range of lines, and the reason. The only kind so far is the
+constant functions of the SECDED coder and the skew matrices. They compute
+localparams, so Verilator runs them while elaborating and their counters
+never move at run time.
+
 Running
 -------
 

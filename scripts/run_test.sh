@@ -37,6 +37,17 @@ fi
 
 start=$(date +%s)
 
+# Coverage
+# Instrumented builds live in their own TEST_OUT, and every run leaves its
+# own data file there for make coverage.
+coverage_file=
+if [ "${COVERAGE:-0}" = 1 ]; then
+  flags="--coverage-line --coverage-user dv/coverage/coverage.vlt $flags"
+  coverage_file=$outdir/$name.dat
+  rm -f "$coverage_file"
+  args="+verilator+coverage+file+$coverage_file $args"
+fi
+
 # Build
 # Tests that name one build share it: the first to take the lock builds, the
 # others reuse the binary if it was made in this run with the same inputs.
