@@ -327,10 +327,39 @@ are listed but not required.
   because Verilator writes no data after ``$fatal``.
 
 Every exclusion is one line of ``dv/coverage/exclusions.txt`` with the file,
-the line or range of lines, and the reason. The only kind so far is the
-constant functions of the SECDED coder and the skew matrices. They compute
+the line or range of lines, and the reason. There are two kinds so far. The
+constant functions of the SECDED coder and the skew matrices compute
 localparams, so Verilator runs them while elaborating and their counters
-never move at run time.
+never move at run time. The default arms of the state cases of ``wtn_cmd``,
+``wtn_ecc`` and ``wtn_eng_seq`` are reached only from codes 6 and 7 of their
+3-bit state registers, which no transition assigns and reset clears.
+
+The figures below were taken by ``make test COVERAGE=1`` and
+``make coverage COVERAGE_REUSE=1`` on seed 1 over 35 runs: every unit test
+and every reduced-configuration top-level test, ``top_smoke_reduced``
+included. The 21 full-size top-level runs (the shared ``top_tests`` build,
+``top_walk`` and ``top_smoke``) are not in them, because their instrumented
+build did not finish on a shared machine, so ``make coverage`` over the whole
+suite has not yet passed. Every unit not in the table reached 100% of its
+lines and branches. The SECDED encoder and the skew have no points left
+after the exclusions, and ``wtn_cmp_entry``, ``wtn_ovf_level`` and
+``wtn_popcount`` are continuous assignments with no points at all.
+
+=============== =============== ================ =====================================
+Unit            Lines           Branches         Unreached
+=============== =============== ================ =====================================
+wtn_del         283/291 (97.3%) 86/88 (97.7%)    the step after a key-row write when
+                                                 more rows or an overflow entry remain
+wtn_ecc         241/244 (98.8%) 76/79 (96.2%)    the lost-fault count saturating at
+                                                 65,535, an init-sweep request waiting
+                                                 for its grant, a bank-row response
+                                                 that is not OK
+wtn_ecc_queue   33/35 (94.3%)   9/10 (90.0%)     two ports pushing the same row in
+                                                 one cycle
+wtn_ins         262/262 (100%)  79/80 (98.8%)    the walk step writing its final row
+total           2268/2281       857/864
+                (99.4%)         (99.2%)
+=============== =============== ================ =====================================
 
 Running
 -------

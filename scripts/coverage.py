@@ -191,7 +191,6 @@ def main():
     branch_counts = defaultdict(lambda: defaultdict(int))
     branch_lines = {}
     cover_counts = defaultdict(int)
-    cover_instances = defaultdict(set)
     ignored_bins = defaultdict(int)
     illegal_bins = defaultdict(int)
     for point in points:
@@ -203,7 +202,6 @@ def main():
         if kind == "user":
             key = (path, line, point.get("o", ""))
             cover_counts[key] += count
-            cover_instances[key].add(point.get("h", ""))
             continue
         if kind == "covergroup":
             key = (path, line, point.get("h", ""))
@@ -214,7 +212,6 @@ def main():
                 illegal_bins[key] += count
             else:
                 cover_counts[key] += count
-                cover_instances[key].add(point.get("page", ""))
             continue
         if not path.startswith(DESIGN_DIR):
             continue
@@ -302,9 +299,7 @@ def main():
     report.out(f"Cover points: {len(cover_counts) - len(missed)} of {len(cover_counts)} hit")
     for key in sorted(cover_counts):
         path, line, name = key
-        instances = len(cover_instances[key])
-        report.out(f"  {cover_counts[key]:>10}  {path}:{line}  {name or '(unnamed)'}"
-                   f"{f'  ({instances} instances)' if instances > 1 else ''}")
+        report.out(f"  {cover_counts[key]:>10}  {path}:{line}  {name or '(unnamed)'}")
     for key in sorted(ignored_bins):
         report.out(f"  {'ignored':>10}  {key[0]}:{key[1]}  {key[2]}")
     for key, count in sorted(illegal_bins.items()):
