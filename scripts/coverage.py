@@ -170,6 +170,10 @@ def main():
         report.fail("no coverage data to merge")
         return finish(report, args.dir)
 
+    # verilator_coverage skips lines it cannot read, so every input is read here first
+    for data in data_files:
+        read_points(data, report)
+
     # Merge
     tool = shutil.which("verilator_coverage")
     if tool is None:
