@@ -291,6 +291,76 @@ other points are steps of the directed tests above.
 * Reset during a command packet, during a result burst, and with completions
   waiting.
 
+Coverage
+--------
+
+Line and branch coverage of ``rtl/`` comes from the same runs as the tests.
+``make test COVERAGE=1`` builds every test with Verilator's
+``--coverage-line`` and ``--coverage-user`` into builds of its own under
+``build/coverage/test``, and each run writes its own data file there. The
+Verilator configuration file ``dv/coverage/coverage.vlt`` turns line coverage
+off in ``dv/``, so the checkers, the testbench and the fakeram models add no
+points of their own but keep their cover properties and covergroups.
+``make coverage`` runs those tests, merges the data files with
+``verilator_coverage --write`` and reports. CI runs ``make test COVERAGE=1``
+once for the tally and then ``make coverage COVERAGE_REUSE=1``, which reports
+on the data of that run instead of running the tests again.
+
+``scripts/coverage.py`` folds every instance and both configurations onto the
+source. A line is reached when any statement that Verilator places on it ran.
+A branch is an arm of an ``if``, a ``case`` item or one side of a ``?:``, and
+it is covered when it was taken at least once. The report is printed and
+written to ``build/coverage/report.txt``. It gives both figures for every file
+of ``rtl/`` and in total, lists every unreached line and branch with its
+source text, and lists every cover point with its count. Any user coverage
+point (a ``cover property``) and any covergroup bin in the merged data is a
+cover point, because ``get_coverage()`` returns 0 in Verilator. Ignore bins
+are listed but not required.
+
+``make coverage`` fails when any of these holds:
+
+* lines or branches in total are below 90%;
+* a cover point was never hit, or an illegal bin was hit;
+* an exclusion matches no point;
+* a test of the run left no data file. A failing test listed in
+  ``dv/known_issues.txt`` is named in the report and left out of the figures,
+  because Verilator writes no data after ``$fatal``.
+
+Every exclusion is one line of ``dv/coverage/exclusions.txt`` with the file,
+the line or range of lines, and the reason. There are two kinds so far. The
+constant functions of the SECDED coder and the skew matrices compute
+localparams, so Verilator runs them while elaborating and their counters
+never move at run time. The default arms of the state cases of ``wtn_cmd``,
+``wtn_ecc`` and ``wtn_eng_seq`` are reached only from codes 6 and 7 of their
+3-bit state registers, which no transition assigns and reset clears.
+
+The figures below were taken by ``make test COVERAGE=1`` and
+``make coverage COVERAGE_REUSE=1`` on seed 1 over 35 runs: every unit test
+and every reduced-configuration top-level test, ``top_smoke_reduced``
+included. The 21 full-size top-level runs (the shared ``top_tests`` build,
+``top_walk`` and ``top_smoke``) are not in them, because their instrumented
+build did not finish on a shared machine, so ``make coverage`` over the whole
+suite has not yet passed. Every unit not in the table reached 100% of its
+lines and branches. The SECDED encoder and the skew have no points left
+after the exclusions, and ``wtn_cmp_entry``, ``wtn_ovf_level`` and
+``wtn_popcount`` are continuous assignments with no points at all.
+
+=============== =============== ================ =====================================
+Unit            Lines           Branches         Unreached
+=============== =============== ================ =====================================
+wtn_del         283/291 (97.3%) 86/88 (97.7%)    the step after a key-row write when
+                                                 more rows or an overflow entry remain
+wtn_ecc         241/244 (98.8%) 76/79 (96.2%)    the lost-fault count saturating at
+                                                 65,535, an init-sweep request waiting
+                                                 for its grant, a bank-row response
+                                                 that is not OK
+wtn_ecc_queue   33/35 (94.3%)   9/10 (90.0%)     two ports pushing the same row in
+                                                 one cycle
+wtn_ins         262/262 (100%)  79/80 (98.8%)    the walk step writing its final row
+total           2268/2281       857/864
+                (99.4%)         (99.2%)
+=============== =============== ================ =====================================
+
 Running
 -------
 
