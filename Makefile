@@ -10,6 +10,9 @@ FULL_PARAMS    :=
 REDUCED_PARAMS := NUM_BANKS=2 SET_BITS=3 WAYS=2 V4_BITS=8 V6_BITS=8 \
                   VRF_BITS=2 NH_BITS=4 OVF_DEPTH=4 REPAIR_DEPTH=2
 
+# The pnr size of syn/config.mk
+PNR_PARAMS     := NUM_BANKS=2 SET_BITS=9 VRF_BITS=9 OVF_DEPTH=16
+
 # Test fragments
 TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
@@ -43,7 +46,9 @@ export OBJCACHE   ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
-.PHONY: all test churn fill flood lint elab formal mutants synth synth-units synth-pnr clean FORCE
+.PHONY: all test churn fill flood lint elab formal mutants synth synth-units \
+        synth-units-pnr synth-pnr pnr gatesim \
+        clean FORCE
 
 all: lint elab test
 
@@ -101,8 +106,77 @@ synth:
 synth-units:
 	@scripts/synth_units.sh
 
+synth-units-pnr:
+	@UNIT_SIZE=pnr UNIT_PARAMS="$(PNR_PARAMS)" scripts/synth_units.sh
+
 synth-pnr:
 	@WTN_SIZE=pnr scripts/synth.sh
+
+# Layout of every unit at the pnr size, then the sign-off figures of each.
+# The machine is shared, so each layout waits for PNR_MEMORY_FREE bytes of
+# available memory and every process of it is capped.
+PNR_UNITS       ?= wtn_sched wtn_bank wtn_cmd wtn_arb wtn_slot_pipe wtn_ecc wtn_csr \
+                   wtn_del wtn_key wtn_cmp wtn_ins wtn_ovf
+PNR_WORK        ?= $(abspath $(BUILD_DIR))/pnr
+PNR_MEMORY_CAP  ?= 12884901888
+PNR_MEMORY_FREE ?= 12884901888
+PNR_FLOW         = $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+                   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) \
+                   WTN_SIZE=pnr NUM_CORES=$(NPROC)
+
+pnr:
+	@if [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "FAIL  pnr: FLOW_HOME does not point at the OpenROAD flow scripts"; exit 1; fi
+	@mkdir -p $(PNR_WORK)
+	@for unit in $(PNR_UNITS); do \
+	  log=$(PNR_WORK)/pnr_$$unit-flow.log; \
+	  TMPDIR=/tmp prlimit --as=$(PNR_MEMORY_CAP) $(PNR_FLOW) WTN_UNIT=$$unit synth >$$log 2>&1 || \
+	    { echo "FAIL  pnr: synthesis of $$unit stopped, see $$log"; continue; }; \
+	  while [ $$(awk '/MemAvailable/ {print $$2 * 1024}' /proc/meminfo) -lt $(PNR_MEMORY_FREE) ]; do \
+	    sleep 60; done; \
+	  echo "layout of $$unit started $$(date -u '+%F %T')" >>$$log; \
+	  TMPDIR=/tmp prlimit --as=$(PNR_MEMORY_CAP) $(PNR_FLOW) WTN_UNIT=$$unit finish >>$$log 2>&1 || \
+	    echo "FAIL  pnr: the flow stopped on $$unit, see $$log"; \
+	  echo "layout of $$unit ended $$(date -u '+%F %T')" >>$$log; \
+	done
+	@python3 scripts/pnr_report.py --work $(PNR_WORK) $(addprefix pnr_,$(PNR_UNITS))
+
+# Gate-level check, outside CI: top_smoke at the pnr size with the netlist of
+# make synth-pnr and the cell and macro models in place of rtl/, then the
+# netlist from unknown state in Icarus
+GATE_NETLIST ?= $(abspath $(BUILD_DIR))/synth/results/asap7/wtn/pnr/1_2_yosys.v
+GATE_PARAMS  ?= $(PNR_PARAMS)
+GATE_OUT     := $(BUILD_DIR)/gate
+GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_MODELS   = $(GATE_NETLIST) $(GATE_CELLS) $(sort $(wildcard dv/fakeram/*.v))
+GATE_PORTS    = $(filter VRF_BITS=% V6_BITS=% NH_BITS=%,$(GATE_PARAMS))
+
+# The netlist's wtn_top has its parameters bound, so the testbench's
+# parameter overrides find nothing there
+GATE_VERILATOR_FLAGS := -Wno-PINNOTFOUND
+
+gatesim:
+	@if [ ! -f "$(GATE_NETLIST)" ]; then \
+	  echo "FAIL  gatesim: no netlist at $(GATE_NETLIST)"; exit 1; fi
+	@mkdir -p $(GATE_OUT)
+	@status=0; \
+	TEST_TOP=tb_top_smoke \
+	  TEST_SRCS="$(GATE_MODELS) dv/gate/wtn_gate_backdoor.sv dv/tests/top_smoke/tb_top_smoke.sv" \
+	  TEST_FLAGS="-DWTN_GATE $(addprefix -G,$(GATE_PARAMS)) $(GATE_VERILATOR_FLAGS)" \
+	  TEST_OUT=$(GATE_OUT) TEST_RUN_ID= scripts/run_test.sh gate_smoke; \
+	grep -q '^PASS' $(GATE_OUT)/gate_smoke.result || status=1; \
+	if iverilog -g2012 -o $(GATE_OUT)/gate_reset.vvp -s tb_gate_reset \
+	    $(addprefix -Ptb_gate_reset.,$(GATE_PORTS)) $(GATE_MODELS) dv/gate/tb_gate_reset.sv \
+	    >$(GATE_OUT)/gate_reset.log 2>&1 && \
+	  timeout $(RUN_TIMEOUT) vvp -n $(GATE_OUT)/gate_reset.vvp >>$(GATE_OUT)/gate_reset.log 2>&1 && \
+	  grep -q 'TEST PASSED' $(GATE_OUT)/gate_reset.log && \
+	  ! grep -q 'TEST FAILED\|ERROR' $(GATE_OUT)/gate_reset.log; then \
+	  echo "PASS  gate_reset                   $$(grep '^reset' $(GATE_OUT)/gate_reset.log)"; \
+	else \
+	  echo "FAIL  gate_reset                   see $(GATE_OUT)/gate_reset.log"; status=1; \
+	fi; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

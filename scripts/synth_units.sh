@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Generic cell count of each unit of wtn_top at full size
+# Generic cell count of each unit of wtn_top, at full size or with the
+# parameters in UNIT_PARAMS (NUM_BANKS=2 SET_BITS=9, say)
 set -u -o pipefail
 
 units=("$@")
@@ -8,7 +9,8 @@ if [ ${#units[@]} -eq 0 ]; then
     wtn_csr wtn_cmd wtn_ins wtn_del wtn_ecc)
 fi
 
-work=${BUILD_DIR:-build}/synth-units
+params=${UNIT_PARAMS:-}
+work=${BUILD_DIR:-build}/synth-units${UNIT_SIZE:+-$UNIT_SIZE}
 memory_cap=${UNIT_MEMORY_CAP:-6442450944}
 mkdir -p "$work"
 
@@ -33,7 +35,7 @@ for unit in "${units[@]}"; do
   rm -f "$dir/gates.txt" "$dir/coarse.txt"
 
   # Each run is capped, so an oversized unit fails alone
-  WTN_UNIT=$unit WTN_UNIT_DIR=$dir WTN_MACRO_LIBS=$macro_libs \
+  WTN_UNIT=$unit WTN_UNIT_DIR=$dir WTN_MACRO_LIBS=$macro_libs WTN_UNIT_PARAMS=$params \
     /usr/bin/time -v -o "$dir/time.txt" \
     prlimit --as="$memory_cap" yosys -q -l "$dir/yosys.log" -c syn/unit_stat.tcl \
     >/dev/null 2>&1

@@ -5,9 +5,11 @@
 # large to route here. The pnr size also takes 512 VRFs, because the default
 # table is swept by set number and a VRF must fit in a set index.
 
-# WTN_UNIT names one unit of wtn_top (wtn_cmp, say) to synthesize and time on
-# its own, at full size. make synth does this for every unit, because the
-# whole design does not map within the memory limit of one run.
+# WTN_UNIT names one unit of wtn_top (wtn_cmp, say) to build on its own. make
+# synth synthesizes and times every unit at full size, because the whole
+# design does not map within the memory limit of one run. make pnr lays out
+# every unit at the pnr size, because the whole pnr size synthesizes to over
+# 100,000 cells, which do not route here in useful time.
 
 export WTN_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 export WTN_SIZE ?= full
@@ -57,3 +59,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Slack per corner, routed nets and the router's DRC count for make pnr
+export POST_FINAL_REPORT_TCL = $(WTN_ROOT)/syn/pnr_signoff.tcl

@@ -9,6 +9,9 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 
 # Port delays. For a unit synthesized alone they stand in for its
 # neighbours, which get a fifth of the period on each side of the boundary.
+# The reset is synchronous, so rst_n is timed like any data input. Only the
+# timing of make synth, before placement, leaves it out, because its buffer
+# tree is built in placement.
 set clock_port [get_ports clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
 

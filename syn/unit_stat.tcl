@@ -1,4 +1,4 @@
-# Generic synthesis of one unit at full size, for its cell count
+# Generic synthesis of one unit, for its cell count
 
 yosys -import
 
@@ -10,8 +10,16 @@ foreach lib $::env(WTN_MACRO_LIBS) {
   read_liberty -lib $lib
 }
 
+# Parameters such as NUM_BANKS=2, empty at full size
+set overrides {}
+foreach param [split [string trim $::env(WTN_UNIT_PARAMS)]] {
+  if {$param ne ""} {
+    lappend overrides -G $param
+  }
+}
+
 read_slang -D SYNTHESIS -D WTN_ASAP7_MACROS --ignore-assertions --keep-hierarchy \
-  -I rtl -f rtl/wtn.f --top $unit
+  -I rtl -f rtl/wtn.f --top $unit {*}$overrides
 setattr -unset init
 hierarchy -check -top $unit
 

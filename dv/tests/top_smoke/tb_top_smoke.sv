@@ -298,6 +298,8 @@ module tb_top_smoke #(
   event bd_write;
   logic [ROW_BITS-1:0] shadow[int];
 
+  // The gate-level build writes the macro models instead (dv/gate)
+`ifndef WTN_GATE
   genvar gb;
   generate
     for (gb = 0; gb < NUM_BANKS; gb = gb + 1) begin : g_backdoor
@@ -306,6 +308,7 @@ module tb_top_smoke #(
       end
     end
   endgenerate
+`endif
 
   task automatic backdoor_write(input int bank, input int set, input logic [ROW_BITS-1:0] row);
     @(negedge clk);
