@@ -645,8 +645,13 @@ module wtn_csr #(
 
   always @(posedge clk) begin
     if (s_axil_arvalid && s_axil_arready) ar_addr_reg <= s_axil_araddr[11:2];
-    if (rd_state_reg == RD_DECODE) begin
-      rdata_reg <= read_mapped ? read_data : 32'd0;
+    if (rd_state_reg == RD_DECODE) rdata_reg <= read_mapped ? read_data : 32'd0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rresp_reg <= RESP_OKAY;
+    end else if (rd_state_reg == RD_DECODE) begin
       rresp_reg <= read_mapped ? RESP_OKAY : RESP_DECERR;
     end
   end
