@@ -47,7 +47,7 @@ export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
 .PHONY: all test churn fill flood lint elab formal mutants synth synth-units \
-        synth-units-pnr synth-pnr pnr gatesim \
+        synth-units-pnr synth-pnr pnr gatesim gate-netlist gate-smoke gate-reset \
         clean FORCE
 
 all: lint elab test
@@ -156,27 +156,37 @@ GATE_PORTS    = $(filter VRF_BITS=% V6_BITS=% NH_BITS=%,$(GATE_PARAMS))
 # parameter overrides find nothing there
 GATE_VERILATOR_FLAGS := -Wno-PINNOTFOUND
 
+# A netlist of over 100,000 cell instances builds and runs for far longer
+# than the RTL
+GATE_TIMEOUT ?= 7200
+
 gatesim:
+	@$(MAKE) --no-print-directory -k gate-smoke gate-reset
+
+gate-netlist:
 	@if [ ! -f "$(GATE_NETLIST)" ]; then \
 	  echo "FAIL  gatesim: no netlist at $(GATE_NETLIST)"; exit 1; fi
 	@mkdir -p $(GATE_OUT)
-	@status=0; \
-	TEST_TOP=tb_top_smoke \
+
+gate-smoke: gate-netlist
+	@TEST_TOP=tb_top_smoke \
 	  TEST_SRCS="$(GATE_MODELS) dv/gate/wtn_gate_backdoor.sv dv/tests/top_smoke/tb_top_smoke.sv" \
 	  TEST_FLAGS="-DWTN_GATE $(addprefix -G,$(GATE_PARAMS)) $(GATE_VERILATOR_FLAGS)" \
-	  TEST_OUT=$(GATE_OUT) TEST_RUN_ID= scripts/run_test.sh gate_smoke; \
-	grep -q '^PASS' $(GATE_OUT)/gate_smoke.result || status=1; \
-	if iverilog -g2012 -o $(GATE_OUT)/gate_reset.vvp -s tb_gate_reset \
+	  TEST_OUT=$(GATE_OUT) BUILD_TIMEOUT=$(GATE_TIMEOUT) RUN_TIMEOUT=$(GATE_TIMEOUT) \
+	  scripts/run_test.sh gate_smoke
+	@grep -q '^PASS' $(GATE_OUT)/gate_smoke.result
+
+gate-reset: gate-netlist
+	@if iverilog -g2012 -o $(GATE_OUT)/gate_reset.vvp -s tb_gate_reset \
 	    $(addprefix -Ptb_gate_reset.,$(GATE_PORTS)) $(GATE_MODELS) dv/gate/tb_gate_reset.sv \
 	    >$(GATE_OUT)/gate_reset.log 2>&1 && \
-	  timeout $(RUN_TIMEOUT) vvp -n $(GATE_OUT)/gate_reset.vvp >>$(GATE_OUT)/gate_reset.log 2>&1 && \
+	  timeout $(GATE_TIMEOUT) vvp -n $(GATE_OUT)/gate_reset.vvp >>$(GATE_OUT)/gate_reset.log 2>&1 && \
 	  grep -q 'TEST PASSED' $(GATE_OUT)/gate_reset.log && \
 	  ! grep -q 'TEST FAILED\|ERROR' $(GATE_OUT)/gate_reset.log; then \
 	  echo "PASS  gate_reset                   $$(grep '^reset' $(GATE_OUT)/gate_reset.log)"; \
 	else \
-	  echo "FAIL  gate_reset                   see $(GATE_OUT)/gate_reset.log"; status=1; \
-	fi; \
-	exit $$status
+	  echo "FAIL  gate_reset                   see $(GATE_OUT)/gate_reset.log"; exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD_DIR)
