@@ -37,8 +37,11 @@ DR7       Commands keep s_cmd full and the scrubber never gets a  medium   scrub
           slot.                                                            agents take turns with a bounded wait; churn  top_flood_scrub, sched
                                                                            is measured with the scrubber at its reset
                                                                            rate
-DR8       make pnr at two banks of 512 sets keeps the 128-entry    medium   the pnr configuration also reduces            make pnr, not run yet
-          overflow store, past 40,000 cells.                                OVF_DEPTH; the README states the sizes
+DR8       make pnr at two banks of 512 sets keeps the 128-entry    medium   the pnr size also reduces OVF_DEPTH to 16.    make synth-pnr,
+          overflow store, past 40,000 cells.                                At 118,352 cells it is still past 40,000, so  make synth-units-pnr,
+                                                                            make pnr lays out each unit at the pnr size   make pnr (units),
+                                                                            from the one config and SDC, and the whole    make gatesim
+                                                                            netlist is simulated at gate level
 R1        VRF 7's default row shares check bits between families.  high     separate check bits and RAMs per family, so   top_ecc (default
           An IPv6 flip is never repaired, a second flip makes the           a write of one family never touches the       flips)
           row uncorrectable, and rewriting the IPv4 half hides              other; default entries are repaired,

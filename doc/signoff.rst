@@ -1,0 +1,127 @@
+Witney-LPM physical sign-off
+============================
+
+The block is taken through the stock OpenROAD flow on ASAP7 from one
+configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``). The
+variable WTN_SIZE picks the parameters and WTN_UNIT, when set, picks one unit
+of ``wtn_top`` to build on its own. Every run uses the same RTL, macros,
+corners and constraints.
+
+======== ======================================================= ===============================================
+Size     Parameters (others at their full defaults)              Used by
+======== ======================================================= ===============================================
+full     none                                                    ``make synth``, unit by unit
+pnr      NUM_BANKS 2, SET_BITS 9, VRF_BITS 9, OVF_DEPTH 16       ``make pnr``, unit by unit; ``make synth-pnr``
+                                                                 and ``make gatesim``, whole
+======== ======================================================= ===============================================
+
+The pnr size synthesizes whole to about 118,000 cells, well past the 40,000 cells at
+which the flow takes a block at reduced sizes or unit by unit, and a layout of
+that size needs more memory and time than we have on the shared machines. So
+``make pnr`` lays out each of the twelve units at the pnr size. The glue logic
+of ``wtn_top`` itself (the maintenance request mux, the slot pipeline wiring
+and the ports) is only timed in the whole-design run of ``make synth-pnr``,
+before placement.
+
+Where the cells go
+------------------
+
+A generic Yosys count of each unit at the pnr size (``make synth-units-pnr``)
+shows that most of the logic does not shrink with the table. Only the bank,
+compare and key units scale with NUM_BANKS, and only the overflow store with
+OVF_DEPTH.
+
+============== ======= ====== ==========================================
+Unit           Cells   Flops  Grows with
+============== ======= ====== ==========================================
+wtn_ovf        22,103  3,464  OVF_DEPTH (about 1,380 cells an entry)
+wtn_ins        20,734  4,248  nothing at these sizes (walk stack of rows)
+wtn_cmp        12,916  2,076  NUM_BANKS x WAYS
+wtn_key        10,136  1,091  NUM_BANKS, four class lanes
+wtn_del         9,368  1,484  nothing at these sizes
+wtn_csr         7,503    887  NUM_BANKS, classes, counters
+wtn_ecc         7,019  1,039  NUM_BANKS x REPAIR_DEPTH
+wtn_slot_pipe   4,372  2,816  NUM_BANKS
+wtn_arb         4,289  1,244  NUM_BANKS x WAYS
+wtn_cmd         2,469    753  nothing
+wtn_bank        1,183    310  one of NUM_BANKS
+wtn_sched         133     18  nothing
+============== ======= ====== ==========================================
+
+Constraints
+-----------
+
+The core clock is 320 MHz (3,125 ps) at both corners. Every input except
+``clk`` has a maximum input delay of 625 ps and a minimum of 50 ps, and every
+output a maximum output delay of 625 ps and a minimum of 50 ps. For a unit
+built alone these delays stand in for its neighbours, which get a fifth of the
+period on each side of the boundary. The reset is synchronous, so ``rst_n`` is
+timed like any other data input, and the flow builds its buffer tree in
+placement. There is no timing exception in the layout. Only ``make synth``
+leaves the reset input out, because it times the netlist before placement.
+
+The flow runs with CORNERS WC BC. WC uses the slow (SS) libraries and BC the
+fast (FF) ones, each with the fakeram7 libraries, and the flow repairs setup
+and hold over both. Macros get a halo of 2 um.
+
+Pass criteria
+-------------
+
+For each unit ``make pnr`` runs the flow's synthesis, waits until 12 GB of
+memory is available, and runs the flow to the final report under a 12 GB cap.
+A hook at the end of the final report writes the figures of the routed unit.
+``scripts/pnr_report.py`` then prints one line per unit, and it fails when a
+report or a line it needs is missing or cannot be parsed, or when a criterion
+below fails.
+
+============================== ==========================================
+Figure                         Passes when
+============================== ==========================================
+setup slack at WC and at BC    no endpoint is negative
+hold slack at WC and at BC     no endpoint is negative
+unrouted nets                  0 (a signal net of two or more pins without
+                               a wire)
+router DRC violations          0 (the detailed router's last count)
+============================== ==========================================
+
+Area, utilization and the cell and macro counts are printed with them.
+
+Gate-level check
+----------------
+
+``make gatesim`` takes the netlist of ``make synth-pnr`` (the whole design at
+the pnr size) with the platform's ASAP7 cell models and our fakeram7 models in
+``dv/fakeram``, in place of the RTL. Two runs must pass.
+
+=========== ========= ==========================================================
+Run         Simulator What it checks
+=========== ========= ==========================================================
+gate_smoke  Verilator tb_top_smoke at the pnr size against its reference model.
+                      The backdoor row writes go into the macro models.
+gate_reset  Icarus    Every flop starts unknown and every payload input is
+                      unknown. From the second cycle of reset every ready and
+                      valid is low and known. For 1,200 cycles after reset every
+                      ready, valid, AXI4-Lite response and ``irq`` is known,
+                      s_search_ready must rise once the init sweep ends, and ID
+                      and STATUS must read back correctly.
+=========== ========= ==========================================================
+
+The reset check found that ``s_axil_rresp`` was unknown until the first
+register read, because its register had no reset. It is now reset to OKAY.
+
+Results
+-------
+
+================================================ ============================================ ==========================
+Figure                                           Measured                                     Make target
+================================================ ============================================ ==========================
+pnr size, whole, before placement                118,352 cells, 30,611.7 um2, 24 macros,      ``make synth-pnr``
+                                                 worst setup slack +1,684.1 ps at WC, TNS 0
+gate_reset on that netlist                       passes, s_search_ready rises 516 cycles      ``make gatesim``
+                                                 after reset (init sweep of 512 sets)
+================================================ ============================================ ==========================
+
+The layouts of ``make pnr`` have not finished yet, so no routed figure (slack
+at WC and BC, routed nets, router DRC count) is given here. The
+whole-design figures above were taken by the flow's synthesis and the
+OpenSTA script of ``make synth-pnr``, run by hand.
