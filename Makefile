@@ -153,8 +153,10 @@ GATE_MODELS   = $(GATE_NETLIST) $(GATE_CELLS) $(sort $(wildcard dv/fakeram/*.v))
 GATE_PORTS    = $(filter VRF_BITS=% V6_BITS=% NH_BITS=%,$(GATE_PARAMS))
 
 # The netlist's wtn_top has its parameters bound, so the testbench's
-# parameter overrides find nothing there
-GATE_VERILATOR_FLAGS := -Wno-PINNOTFOUND
+# parameter overrides find nothing there. Its model is about 150 MB of C++,
+# which takes hours to compile at -Os, so it is compiled at -O0.
+GATE_VERILATOR_FLAGS := -Wno-PINNOTFOUND -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+                        -MAKEFLAGS OPT_GLOBAL=-O0
 
 # A netlist of over 100,000 cell instances builds and runs for far longer
 # than the RTL
