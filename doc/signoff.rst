@@ -121,7 +121,10 @@ gate_reset on that netlist                       passes, s_search_ready rises 51
                                                  after reset (init sweep of 512 sets)
 ================================================ ============================================ ==========================
 
-The layouts of ``make pnr`` have not finished yet, so no routed figure (slack
-at WC and BC, routed nets, router DRC count) is given here. The
-whole-design figures above were taken by the flow's synthesis and the
-OpenSTA script of ``make synth-pnr``, run by hand.
+The whole-design figures above were taken by the flow's synthesis and the
+OpenSTA script of ``make synth-pnr``, run by hand. Two figures are still
+missing. No unit layout of ``make pnr`` has finished, because each waits for
+12 GB of free memory and the shared machine has not had it, so there is no
+routed slack at WC or BC, routed-net count or router DRC count yet. The
+gate_smoke run has not finished either. Verilator turns the netlist into about
+150 MB of C++, which had not finished compiling when this was written.
