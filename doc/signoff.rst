@@ -122,9 +122,17 @@ gate_reset on that netlist                       passes, s_search_ready rises 51
 ================================================ ============================================ ==========================
 
 The whole-design figures above were taken by the flow's synthesis and the
-OpenSTA script of ``make synth-pnr``, run by hand. Two figures are still
-missing. No unit layout of ``make pnr`` has finished, because each waits for
-12 GB of free memory and the shared machine has not had it, so there is no
-routed slack at WC or BC, routed-net count or router DRC count yet. The
+OpenSTA script of ``make synth-pnr``, run by hand.
+
+The unit layouts of ``make pnr`` run one at a time, and each waits for 12 GB
+of free memory on the shared machine. Only wtn_sched has finished so far.
+
+============== ======== ====== ===== ====== ======== ======= ======== ======= ===== ======== =====
+Unit           Area um2 Util % Cells Macros Setup WC Hold WC Setup BC Hold BC Nets  Unrouted DRC
+============== ======== ====== ===== ====== ======== ======= ======== ======= ===== ======== =====
+wtn_sched      21.4     43.1   186   0      +1,498.1 +31.5   +1,706.9 +42.4   199   0        0
+============== ======== ====== ===== ====== ======== ======= ======== ======= ===== ======== =====
+
+Slack is in ps. The other eleven units have no routed figure yet, and the
 gate_smoke run has not finished either. Verilator turns the netlist into about
 150 MB of C++, which had not finished compiling when this was written.
