@@ -119,6 +119,7 @@ pnr size, whole, before placement                118,352 cells, 30,611.7 um2, 24
                                                  worst setup slack +1,684.1 ps at WC, TNS 0
 gate_reset on that netlist                       passes, s_search_ready rises 516 cycles      ``make gatesim``
                                                  after reset (init sweep of 512 sets)
+gate_smoke on that netlist                       fails, first result tag 0003 against 0000    ``make gatesim``
 ================================================ ============================================ ==========================
 
 The whole-design figures above were taken by the flow's synthesis and the
@@ -133,6 +134,11 @@ Unit           Area um2 Util % Cells Macros Setup WC Hold WC Setup BC Hold BC Ne
 wtn_sched      21.4     43.1   186   0      +1,498.1 +31.5   +1,706.9 +42.4   199   0        0
 ============== ======== ====== ===== ====== ======== ======= ======== ======= ===== ======== =====
 
-Slack is in ps. The other eleven units have no routed figure yet, and the
-gate_smoke run has not finished either. Verilator turns the netlist into about
-150 MB of C++, which had not finished compiling when this was written.
+Slack is in ps. The other eleven units have no routed figure yet.
+
+gate_smoke fails on the pnr-size netlist, while the same test passes on the
+RTL at the pnr size. The 48 routes are placed, and the first result checked
+carries tag 0003 where tag 0000 was expected, at the right latency. The cause
+has not been found. One suspect is a race between the testbench, which samples
+the ports on the clock edge, and the zero-delay cell models, whose flops
+update in the same time step.
