@@ -314,7 +314,10 @@ module wtn_leak_chk #(
           automatic key_t key = make_key(done.family, done.vrf, done.length, done.addr);
           if (status == ST_OK) begin
             case (done.op)
-              OP_INSERT: committed[key] = committed.exists(key) ? committed[key] + 1 : 1;
+              OP_INSERT: begin
+                committed[key] = committed.exists(key) ? committed[key] + 1 : 1;
+                touch(key);
+              end
               OP_DELETE:
               if (committed.exists(key)) begin
                 committed[key] = committed[key] - 1;
@@ -327,7 +330,10 @@ module wtn_leak_chk #(
                 end
                 foreach (gone[i]) committed.delete(gone[i]);
               end
-              OP_WRITE_SLOT: diagnostic <= done.loc[LOC_SPACE_BIT] == SPACE_BANK;
+              OP_WRITE_SLOT: begin
+                diagnostic <= done.loc[LOC_SPACE_BIT] == SPACE_BANK;
+                copies_tracked = 1'b0;
+              end
               default: ;
             endcase
           end
@@ -337,6 +343,7 @@ module wtn_leak_chk #(
       leak_free <= 1'b1;
       check_row_writes();
     end
+    track_copies();
 
     // Layout changes and resets end with a clearing sweep
     if (occ_clear) begin
@@ -370,53 +377,71 @@ module wtn_leak_chk #(
     return 1'b0;
   endfunction
 
+  // Keys of the entries in a row of a bank, at each entry's first way.
+  // Raw ways are flagged, because an uncorrectable slot is kept as stored
+  // and need not decode.
+  typedef logic [WAYS-1:0][KEY_BITS-1:0] row_keys_t;
+
+  function automatic void decode_row(input int bank, input logic [ROW_BITS-1:0] row,
+                                     input logic [WAYS-1:0] raw_ways, output logic [WAYS-1:0] heads,
+                                     output logic [WAYS-1:0] head_raw, output row_keys_t keys);
+    automatic logic [BO_BITS-1:0] owner = bank_owner[bank*BO_BITS+:BO_BITS];
+    automatic int number = int'(owner[CLASS_BITS-1:0]);
+    automatic logic [CC_BITS-1:0] cfg = class_cfg[number*CC_BITS+:CC_BITS];
+    automatic int p = int'(cfg[CC_P_LSB+:8]);
+    automatic logic family = owner[CLASS_BITS-1];
+    automatic int kind = family == FAMILY_V4 ? 0 : int'(cfg[CC_MAX_LSB+:8]) > V6_HALF ? 2 : 1;
+    automatic int span = kind == 0 ? 1 : kind == 1 ? 2 : 4;
+    automatic int width = kind == 0 ? V4_BITS : kind == 1 ? V6_HALF : V6_BITS;
+    automatic int len_bits = kind == 0 ? V4_LEN_BITS : kind == 1 ? V6S_LEN_BITS : V6L_LEN_BITS;
+    automatic logic [2:0] first_type = kind == 0 ? TYPE_V4 : kind == 1 ? TYPE_V6S_0 : TYPE_V6L_0;
+    heads = '0;
+    head_raw = '0;
+    keys = '0;
+    if (owner[BO_BITS-1] && span <= WAYS) begin
+      for (int way = 0; way + span <= WAYS; way += span) begin
+        automatic logic [SLOT_DATA_BITS-1:0] head = row[way*SLOT_BITS+:SLOT_DATA_BITS];
+        automatic logic [4*SLOT_PAYLOAD_BITS-1:0] payload = '0;
+        if (head[SLOT_VALID_BIT] && head[SLOT_TYPE_MSB:SLOT_TYPE_LSB] == first_type) begin
+          automatic logic [VRF_BITS-1:0] vrf;
+          automatic int length;
+          automatic logic [ADDR_BITS-1:0] tag_bits;
+          automatic logic [ADDR_BITS-1:0] addr = '0;
+          for (int part = 0; part < span; part++) begin
+            payload[(4-1-part)*SLOT_PAYLOAD_BITS+:SLOT_PAYLOAD_BITS] =
+                row[(way+part)*SLOT_BITS+:SLOT_PAYLOAD_BITS];
+            head_raw[way] |= raw_ways[way+part];
+          end
+          vrf = payload[4*SLOT_PAYLOAD_BITS-1-:VRF_BITS];
+          length = int'((payload << VRF_BITS) >> (4 * SLOT_PAYLOAD_BITS - len_bits));
+          // Tag bits, left aligned in the address field, with a gap for the
+          // index field
+          tag_bits = ADDR_BITS'((payload << (VRF_BITS + len_bits)) >> (4 * SLOT_PAYLOAD_BITS - ADDR_BITS));
+          for (int bit_index = 0; bit_index < width - SET_BITS; bit_index++) begin
+            automatic int position = bit_index < p - SET_BITS ? bit_index : bit_index + SET_BITS;
+            addr[ADDR_BITS-1-position] = tag_bits[ADDR_BITS-1-bit_index];
+          end
+          heads[way] = 1'b1;
+          keys[way]  = make_key(family, vrf, length, addr);
+        end
+      end
+    end
+  endfunction
+
   task automatic check_row_writes();
     if (write3 && !diagnostic && !slot_write_in_flight()) begin
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        automatic logic [BO_BITS-1:0] owner = bank_owner[bank*BO_BITS+:BO_BITS];
-        automatic int number = int'(owner[CLASS_BITS-1:0]);
-        automatic logic [CC_BITS-1:0] cfg = class_cfg[number*CC_BITS+:CC_BITS];
-        automatic int p = int'(cfg[CC_P_LSB+:8]);
-        automatic logic family = owner[CLASS_BITS-1];
-        automatic int kind = family == FAMILY_V4 ? 0 : int'(cfg[CC_MAX_LSB+:8]) > V6_HALF ? 2 : 1;
-        automatic int span = kind == 0 ? 1 : kind == 1 ? 2 : 4;
-        automatic int width = kind == 0 ? V4_BITS : kind == 1 ? V6_HALF : V6_BITS;
-        automatic int len_bits = kind == 0 ? V4_LEN_BITS : kind == 1 ? V6S_LEN_BITS : V6L_LEN_BITS;
-        automatic
-        logic [2:0]
-        first_type = kind == 0 ? TYPE_V4 : kind == 1 ? TYPE_V6S_0 : TYPE_V6L_0;
-        if (s3_en[bank] && s3_we[bank] && owner[BO_BITS-1] && span <= WAYS) begin
-          for (int way = 0; way + span <= WAYS; way += span) begin
-            automatic logic [SLOT_DATA_BITS-1:0] head = s3_row[way*SLOT_BITS+:SLOT_DATA_BITS];
-            automatic logic [4*SLOT_PAYLOAD_BITS-1:0] payload = '0;
-            automatic logic raw = 1'b0;
-            if (head[SLOT_VALID_BIT] && head[SLOT_TYPE_MSB:SLOT_TYPE_LSB] == first_type) begin
-              automatic logic [VRF_BITS-1:0] vrf;
-              automatic int length;
-              automatic logic [ADDR_BITS-1:0] tag_bits;
-              automatic logic [ADDR_BITS-1:0] addr = '0;
-              automatic key_t key;
-              for (int part = 0; part < span; part++) begin
-                payload[(4-1-part)*SLOT_PAYLOAD_BITS+:SLOT_PAYLOAD_BITS] =
-                    s3_row[(way+part)*SLOT_BITS+:SLOT_PAYLOAD_BITS];
-                raw |= s3_raw[way+part];
-              end
-              vrf = payload[4*SLOT_PAYLOAD_BITS-1-:VRF_BITS];
-              length = int'((payload << VRF_BITS) >> (4 * SLOT_PAYLOAD_BITS - len_bits));
-              // Tag bits, left aligned in the address field, with a gap for
-              // the index field
-              tag_bits = ADDR_BITS'((payload << (VRF_BITS + len_bits)) >> (4 * SLOT_PAYLOAD_BITS - ADDR_BITS));
-              for (int bit_index = 0; bit_index < width - SET_BITS; bit_index++) begin
-                automatic
-                int
-                position = bit_index < p - SET_BITS ? bit_index : bit_index + SET_BITS;
-                addr[ADDR_BITS-1-position] = tag_bits[ADDR_BITS-1-bit_index];
-              end
-              key = make_key(family, vrf, length, addr);
+        if (s3_en[bank] && s3_we[bank]) begin
+          automatic logic [WAYS-1:0] heads;
+          automatic logic [WAYS-1:0] head_raw;
+          automatic row_keys_t keys;
+          decode_row(bank, s3_row, s3_raw, heads, head_raw, keys);
+          for (int way = 0; way < WAYS; way++) begin
+            if (heads[way]) begin
               entries_checked++;
-              if (!raw && !known_route(key)) begin
+              if (!head_raw[way] && !known_route(keys[way])) begin
                 leak_free  <= 1'b0;
-                leaked_key <= key;
+                leaked_key <= keys[way];
               end
             end
           end
@@ -429,6 +454,195 @@ module wtn_leak_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) leak_free)
   else
     $error("wtn_leak_chk: entry written for key %h, neither committed nor in flight", leaked_key);
+
+  // Copies of committed routes
+  // A committed route keeps every copy in the banks, or its one entry in the
+  // overflow store, except while a DELETE, MODIFY or FLUSH_VRF that covers it
+  // is in flight. Copies are counted per key from the rows and overflow
+  // entries written, so a key shared by several committed routes needs all
+  // their copies, and an entry a walk moves counts twice for a few cycles.
+  // Counting stops until the next clearing sweep after a reset, a raw way, an
+  // ownership change or a WRITE_SLOT, because the counts no longer follow the
+  // routes then.
+  localparam SLOTS_TOTAL = SETS_TOTAL * WAYS;
+
+  key_t slot_key[SLOTS_TOTAL];
+  logic [SLOTS_TOTAL-1:0] slot_keyed;
+  logic [SETS-1:0] keyed_sets;
+  int slot_count[key_t];
+  command_t ovf_entry[OVF_DEPTH];
+  logic [OVF_DEPTH-1:0] ovf_valid;
+  int ovf_count[key_t];
+  bit short_keys[key_t];
+  logic copies_tracked;
+  logic [NUM_BANKS*BO_BITS-1:0] tracked_owner;
+  logic [NUM_CLASSES*CC_BITS-1:0] tracked_cfg;
+  logic routes_whole;
+  key_t missing_key;
+  longint whole_checks = 0;
+
+  function automatic int bank_copies(input key_t key);
+    automatic int length = int'(key[ADDR_BITS+:LEN_BITS]);
+    automatic int number = route_class(key[KEY_BITS-1], length);
+    automatic int p;
+    bank_copies = 0;
+    if (number >= 0) begin
+      p = int'(class_cfg[number*CC_BITS+CC_P_LSB+:8]);
+      if (length >= p) bank_copies = 1;
+      else if (p - length <= MAX_EXPAND_LOG) bank_copies = 1 << (p - length);
+    end
+  endfunction
+
+  function automatic logic falls_short(input key_t key);
+    automatic int routes = committed.exists(key) ? committed[key] : 0;
+    automatic int copies = bank_copies(key);
+    automatic int in_banks = slot_count.exists(key) ? slot_count[key] : 0;
+    automatic int in_store = ovf_count.exists(key) ? ovf_count[key] : 0;
+    if (routes == 0 || key[ADDR_BITS+:LEN_BITS] == '0) return 1'b0;
+    if (copies == 0) return in_store < routes;
+    return in_banks + copies * in_store < routes * copies;
+  endfunction
+
+  function automatic void touch(input key_t key);
+    if (falls_short(key)) short_keys[key] = 1'b1;
+    else if (short_keys.exists(key)) short_keys.delete(key);
+  endfunction
+
+  function automatic void count_slot(input key_t key, input int step);
+    slot_count[key] = (slot_count.exists(key) ? slot_count[key] : 0) + step;
+    if (slot_count[key] == 0) slot_count.delete(key);
+    touch(key);
+  endfunction
+
+  function automatic void count_ovf(input key_t key, input int step);
+    ovf_count[key] = (ovf_count.exists(key) ? ovf_count[key] : 0) + step;
+    if (ovf_count[key] == 0) ovf_count.delete(key);
+    touch(key);
+  endfunction
+
+  function automatic logic being_changed(input key_t key);
+    foreach (in_flight[i]) begin
+      if ((in_flight[i].op == OP_DELETE || in_flight[i].op == OP_MODIFY) && make_key(
+              in_flight[i].family, in_flight[i].vrf, in_flight[i].length, in_flight[i].addr
+          ) == key) begin
+        return 1'b1;
+      end
+      if (in_flight[i].op == OP_FLUSH_VRF && in_flight[i].vrf == key[KEY_BITS-2-:VRF_BITS]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic key_t ovf_key(input int index);
+    ovf_key = make_key(
+        ovf_entry[index].family,
+        ovf_entry[index].vrf,
+        ovf_entry[index].length,
+        ovf_entry[index].addr
+    );
+  endfunction
+
+  // The shadow arrays take blocking writes, for the reason given above
+  task automatic track_copies();
+    automatic logic [MQ_BITS-1:0] op3 = op_data_q[3];
+    if (!rst_n) begin
+      copies_tracked = 1'b0;
+      ovf_valid = '0;
+      routes_whole <= 1'b1;
+      return;
+    end
+
+    // Overflow entries, kept whole so their keys follow a new layout
+    if (maint3 && s3_op == MOP_OVF_WRITE) begin
+      automatic int index = int'(op3[MQ_OVF_IDX_LSB+:OVF_IDX_BITS]);
+      if (ovf_valid[index]) count_ovf(ovf_key(index), -1);
+      ovf_valid[index] = op3[MQ_EVALID_LSB];
+      ovf_entry[index].family = op3[MQ_FAMILY_LSB];
+      ovf_entry[index].vrf = op3[MQ_VRF_LSB+:VRF_BITS];
+      ovf_entry[index].length = int'(op3[MQ_LEN_LSB+:LEN_BITS]);
+      ovf_entry[index].addr = op3[MQ_ADDR_LSB+:ADDR_BITS];
+      if (ovf_valid[index]) count_ovf(ovf_key(index), 1);
+    end
+    if (maint3 && (s3_op == MOP_OVF_CLEAR || s3_op == MOP_OVF_FLUSH)) begin
+      for (int index = 0; index < OVF_DEPTH; index++) begin
+        if (ovf_valid[index] && (s3_op == MOP_OVF_CLEAR ||
+                                 ovf_entry[index].vrf == op3[MQ_VRF_LSB+:VRF_BITS])) begin
+          count_ovf(ovf_key(index), -1);
+          ovf_valid[index] = 1'b0;
+        end
+      end
+    end
+
+    // A clearing sweep starts the count afresh
+    if (occ_clear) begin
+      slot_count.delete();
+      ovf_count.delete();
+      short_keys.delete();
+      keyed_sets = '0;
+      copies_tracked = 1'b1;
+      tracked_owner = bank_owner;
+      tracked_cfg = class_cfg;
+      for (int index = 0; index < OVF_DEPTH; index++) begin
+        if (ovf_valid[index]) count_ovf(ovf_key(index), 1);
+      end
+    end
+    if (bank_owner != tracked_owner || class_cfg != tracked_cfg || (write3 && |s3_raw)) begin
+      copies_tracked = 1'b0;
+    end
+
+    // Rows
+    if (copies_tracked && init3) begin
+      keyed_sets[s3_first_set] = 1'b1;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        for (int way = 0; way < WAYS; way++) begin
+          slot_keyed[(bank*SETS+int'(s3_first_set))*WAYS+way] = 1'b0;
+        end
+      end
+    end
+    if (copies_tracked && write3) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        automatic logic [SET_BITS-1:0] set = s3_set[bank*SET_BITS+:SET_BITS];
+        if (s3_en[bank] && s3_we[bank] && keyed_sets[set]) begin
+          automatic int base = (bank * SETS + int'(set)) * WAYS;
+          automatic logic [WAYS-1:0] heads;
+          automatic logic [WAYS-1:0] head_raw;
+          automatic row_keys_t keys;
+          decode_row(bank, s3_row, s3_raw, heads, head_raw, keys);
+          for (int way = 0; way < WAYS; way++) begin
+            if (slot_keyed[base+way]) count_slot(slot_key[base+way], -1);
+            slot_keyed[base+way] = heads[way];
+            slot_key[base+way]   = keys[way];
+            if (heads[way]) count_slot(keys[way], 1);
+          end
+        end
+      end
+    end
+
+    // Keys short of copies must be covered by a command in flight
+    routes_whole <= 1'b1;
+    if (copies_tracked && &keyed_sets && !slot_write_in_flight()) begin
+      key_t settled[$];
+      whole_checks++;
+      foreach (short_keys[key]) begin
+        if (!falls_short(key)) begin
+          settled.push_back(key);
+        end else if (!being_changed(key)) begin
+          routes_whole <= 1'b0;
+          missing_key  <= key;
+        end
+      end
+      foreach (settled[i]) short_keys.delete(settled[i]);
+    end
+  endtask
+
+  a_routes_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) routes_whole)
+  else $error("wtn_leak_chk: committed key %h is short of copies", missing_key);
+
+  final begin
+    $display("wtn_leak_chk: %0d cycles with the copies of committed routes counted", whole_checks);
+  end
 
   c_occupancy_checked :
   cover property (@(posedge clk) disable iff (!rst_n) write3 && occ_checked[0]);
