@@ -43,7 +43,7 @@ export OBJCACHE   ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
-.PHONY: all test churn fill flood lint elab formal mutants synth synth-units synth-pnr clean FORCE
+.PHONY: all test churn fill flood lint elab formal formal-long mutants synth synth-units synth-pnr clean FORCE
 
 all: lint elab test
 
@@ -85,9 +85,13 @@ lint-tb-%: FORCE
 elab:
 	@scripts/elab.sh $(TOP) $(FILELIST) $(REDUCED_PARAMS)
 
-# SymbiYosys proofs at the reduced size, every dv/formal/*/*.sby
+# SymbiYosys proofs at the reduced size, every dv/formal/*/*.sby, and the
+# deeper ones in dv/formal/*/long, too long for CI
 formal:
 	@scripts/formal.sh
+
+formal-long:
+	@FORMAL_LONG=1 FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-3600} scripts/formal.sh
 
 # Mutation testing
 mutants:

@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Run every SymbiYosys proof under dv/formal and tally them
 #
-# A proof is dv/formal/<name>/<name>.sby. Each runs in its own work folder
+# A proof is dv/formal/<group>/<name>.sby. Each runs in its own work folder
 # under BUILD_DIR/formal, and only sby's PASS counts: FAIL, UNKNOWN, ERROR, a
 # missing status or the time limit is a failure. Proofs listed in
-# dv/known_issues.txt are counted apart and do not fail the run.
+# dv/known_issues.txt are counted apart and do not fail the run. The long
+# proofs in dv/formal/<group>/long run instead with FORMAL_LONG=1.
 set -u
 
 build_dir=${BUILD_DIR:-build}
@@ -12,6 +13,8 @@ out=$build_dir/formal
 limit=${FORMAL_TIMEOUT:-900}
 jobs=${FORMAL_JOBS:-$(nproc)}
 only=${FORMAL_ONLY:-}
+pattern='dv/formal/*/*.sby'
+[ "${FORMAL_LONG:-0}" = 1 ] && pattern='dv/formal/*/long/*.sby'
 known_file=dv/known_issues.txt
 mkdir -p "$out"
 
@@ -22,7 +25,7 @@ if ! command -v sby >/dev/null 2>&1; then
 fi
 
 proofs=()
-for sby in dv/formal/*/*.sby; do
+for sby in $pattern; do
   [ -f "$sby" ] || continue
   name=$(basename "$sby" .sby)
   if [ -n "$only" ] && ! grep -qw -- "$name" <<<"$only"; then
@@ -39,22 +42,25 @@ fi
 
 run_one() {
   local name=$1 sby work start rc status seconds
-  sby=$(ls dv/formal/*/"$name".sby)
+  sby=$(ls $pattern | grep "/$name.sby\$")
   work=$out/$name
   rm -rf "$work"
   start=$(date +%s)
-  timeout --kill-after=10 "$limit" sby -f -d "$work" "$sby" >"$out/$name.log" 2>&1
+  # CPU seconds of sby and its solvers, from the shell's own timer
+  local TIMEFORMAT='%U %S'
+  { time timeout --kill-after=10 "$limit" sby -f -d "$work" "$sby" >"$out/$name.log" 2>&1; } 2>"$out/$name.cpu"
   rc=$?
   seconds=$(($(date +%s) - start))
+  cpu=$(awk '{ printf "%d", $1 + $2 }' "$out/$name.cpu")
   status=$(cat "$work/status" 2>/dev/null | awk '{print $1}')
   [ -n "$status" ] || status=NONE
   if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
     status=TIMEOUT
   fi
-  printf '%s\t%s\t%s\n' "$status" "$seconds" "$rc" >"$out/$name.result"
+  printf '%s\t%s\t%s\t%s\n' "$status" "$seconds" "$rc" "$cpu" >"$out/$name.result"
 }
 export -f run_one
-export out limit
+export out limit pattern
 
 printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
@@ -66,22 +72,25 @@ is_known() {
 passed=0
 failed=0
 known=0
+cpu_total=0
 for name in "${proofs[@]}"; do
-  IFS=$'\t' read -r status seconds rc <"$out/$name.result" 2>/dev/null ||
-    { status=NONE; seconds=0; rc=1; }
+  IFS=$'\t' read -r status seconds rc cpu <"$out/$name.result" 2>/dev/null ||
+    { status=NONE; seconds=0; rc=1; cpu=0; }
+  cpu_total=$((cpu_total + ${cpu:-0}))
   if [ "$status" = PASS ] && [ "$rc" -eq 0 ]; then
-    printf 'PASS  %-28s %4s s\n' "$name" "$seconds"
+    printf 'PASS  %-28s %4s s wall %5s s CPU\n' "$name" "$seconds" "$cpu"
     passed=$((passed + 1))
   elif is_known "$name"; then
-    printf 'FAIL  %-28s %4s s  %s (known issue)\n' "$name" "$seconds" "$status"
+    printf 'FAIL  %-28s %4s s wall %5s s CPU  %s (known issue)\n' "$name" "$seconds" "$cpu" "$status"
     known=$((known + 1))
   else
-    printf 'FAIL  %-28s %4s s  %s, see %s\n' "$name" "$seconds" "$status" "$out/$name.log"
+    printf 'FAIL  %-28s %4s s wall %5s s CPU  %s, see %s\n' "$name" "$seconds" "$cpu" "$status" "$out/$name.log"
     failed=$((failed + 1))
   fi
 done
 
 echo
 [ "$known" -gt 0 ] && echo "$known known-issue proofs failed, not counted"
+echo "CPU time of the proofs: $cpu_total s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
