@@ -1,41 +1,45 @@
-# No slot leaks: a symbolic slot never holds a copy of a symbolic route
-# that is neither committed nor being inserted or deleted
+# No slot leaks and no missing copy, from empty banks: a symbolic slot never
+# holds a copy of a symbolic route R that is neither committed nor being
+# inserted or deleted, and a committed R has every copy in one of its
+# candidate rows, or its entry in the overflow store, unless its own DELETE or
+# MODIFY is in flight.
 #
-# Bounded, depth 28, on wtn_top with the register block and wtn_ecc cut.
-# The banks start empty one cycle after reset, as the init sweep leaves
-# them, and class 0 (IPv4 /4 to /8, index end 5) owns both banks. Commands
-# are INSERT, DELETE and MODIFY of any IPv4 route, one outstanding at a
-# time, with free searches and free completion backpressure. In 28 cycles
-# the first command is received, executed and completed (an INSERT of a
-# route completes OK by cycle 25 and its copy is checked from then on) and
-# the second is received and started. A DELETE that follows the INSERT of
-# the same route does not complete within 35 cycles, which is already well
-# past five minutes of solver time.
+# Bounded, depth 28, on wtn_top with the register block, wtn_ecc and the
+# searches cut and the SECDED code passed through unchanged. Class 0 (IPv4
+# /4 to /8, index end 5) owns both banks, which start empty. Commands are
+# INSERT, DELETE and MODIFY of any IPv4 route, with free completion
+# backpressure. An INSERT completes OK by cycle 27 and is checked committed
+# from then on, and the next command is received and started.
 
 [options]
 mode bmc
 depth 28
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
-read_slang -D SYNTHESIS slot_leak_harness.sv wtn_fifo.v wtn_len_pick.v wtn_ovf_level.v wtn_ram_sp.v wtn_secded_enc.v wtn_secded_dec.v wtn_arb.v wtn_bank.v wtn_cmd.v wtn_cmp_entry.v wtn_cmp_bank.v wtn_popcount.v wtn_cmp.v wtn_csr_check.v wtn_csr.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v wtn_del.v wtn_ecc_fault.v wtn_ecc_queue.v wtn_ecc.v wtn_first_set.v wtn_ins.v wtn_skew.v wtn_key.v wtn_ovf_entry.v wtn_ovf.v wtn_sched.v wtn_slot_pipe.v wtn_top.v  --top slot_leak_harness
+read_slang -D SYNTHESIS -I . slot_leak_harness.sv wtn_fifo.v wtn_len_pick.v wtn_ovf_level.v wtn_ram_sp.v slot_leak_secded_enc.v slot_leak_secded_dec.v wtn_arb.v wtn_bank.v wtn_cmd.v wtn_cmp_entry.v wtn_cmp_bank.v wtn_popcount.v wtn_cmp.v wtn_csr_check.v wtn_csr.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v wtn_del.v wtn_ecc_fault.v wtn_ecc_queue.v wtn_ecc.v wtn_first_set.v wtn_ins.v wtn_skew.v wtn_key.v wtn_ovf_entry.v wtn_ovf.v wtn_sched.v wtn_slot_pipe.v wtn_top.v --top slot_leak_harness
 prep -top slot_leak_harness
 cutpoint w:u_top.class_cfg w:u_top.bank_owner w:u_top.enabled w:u_top.clear_req w:u_top.scrub_rate w:u_top.fault_pop w:u_top.csr_mq_valid w:u_top.csr_mq_last w:u_top.csr_mq_data w:u_top.init_done w:u_top.sweeping w:u_top.ecc_mq_valid w:u_top.ecc_mq_last w:u_top.ecc_mq_data
 opt_clean
 memory_map
 opt -fast
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -zero
 
 [files]
 dv/formal/slot_leak/slot_leak_harness.sv
+dv/formal/walk_visible/walk_visible_skew.vh
+dv/formal/slot_leak/slot_leak_secded_enc.v
+dv/formal/slot_leak/slot_leak_secded_dec.v
 rtl/wtn_defs.vh
 rtl/wtn_fifo.v
 rtl/wtn_len_pick.v
 rtl/wtn_ovf_level.v
 rtl/wtn_ram_sp.v
-rtl/wtn_secded_enc.v
-rtl/wtn_secded_dec.v
 rtl/wtn_arb.v
 rtl/wtn_bank.v
 rtl/wtn_cmd.v

@@ -1,5 +1,4 @@
-// No slot leaks: a symbolic slot never holds a route that is neither
-// committed nor being inserted or deleted
+// No slot leaks, and no committed route missing a copy, for a symbolic route
 
 module slot_leak_harness #(
     parameter NUM_BANKS    = 2,
@@ -10,18 +9,13 @@ module slot_leak_harness #(
     parameter VRF_BITS     = 2,
     parameter NH_BITS      = 4,
     parameter OVF_DEPTH    = 4,
-    parameter REPAIR_DEPTH = 2
+    parameter REPAIR_DEPTH = 2,
+    parameter RESIDENT     = 0
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire                s_search_valid,
-    input wire [VRF_BITS-1:0] s_search_vrf,
-    input wire                s_search_family,
-    input wire [ V6_BITS-1:0] s_search_addr,
-    input wire [        15:0] s_search_tag,
-    input wire                m_result_ready,
-    input wire                m_cpl_tready,
+    input wire m_cpl_tready,
 
     // Next command, taken when one may start
     input wire                cmd_start,
@@ -82,14 +76,14 @@ module slot_leak_harness #(
   ) u_top (
       .clk            (clk),
       .rst_n          (rst_n),
-      .s_search_valid (s_search_valid),
+      .s_search_valid (1'b0),
       .s_search_ready (),
-      .s_search_vrf   (s_search_vrf),
-      .s_search_family(s_search_family),
-      .s_search_addr  (s_search_addr),
-      .s_search_tag   (s_search_tag),
+      .s_search_vrf   ({VRF_BITS{1'b0}}),
+      .s_search_family(1'b0),
+      .s_search_addr  ({V6_BITS{1'b0}}),
+      .s_search_tag   (16'd0),
       .m_result_valid (),
-      .m_result_ready (m_result_ready),
+      .m_result_ready (1'b1),
       .m_result_tag   (),
       .m_result_hit   (),
       .m_result_len   (),
@@ -193,18 +187,20 @@ module slot_leak_harness #(
     end
   end
 
-  // Command packets, one outstanding at a time
+  // Command packets
+  // A header may be sent once the previous command has been taken, so two
+  // commands can be outstanding: one executing, one waiting for m_cpl.
   reg pkt_active_reg;
   reg [1:0] pkt_beat_reg;
-  reg outstanding_reg;
   reg [3:0] pkt_op_reg;
   reg [VRF_BITS-1:0] pkt_vrf_reg;
   reg [7:0] pkt_len_reg;
   reg [V4_BITS-1:0] pkt_addr_reg;
   reg [NH_BITS-1:0] pkt_nh_reg;
+  reg [1:0] queue_count_reg;
 
   wire [3:0] pick_op = cmd_pick == 2'd0 ? OP_DELETE : cmd_pick == 2'd1 ? OP_MODIFY : OP_INSERT;
-  wire start_now = !pkt_active_reg && !outstanding_reg && cmd_start;
+  wire start_now = !pkt_active_reg && (queue_count_reg != 2'd2) && cmd_start;
   wire [3:0] pkt_op = pkt_active_reg ? pkt_op_reg : pick_op;
   wire [VRF_BITS-1:0] pkt_vrf = pkt_active_reg ? pkt_vrf_reg : cmd_vrf;
   wire [7:0] pkt_len = pkt_active_reg ? pkt_len_reg : cmd_len;
@@ -241,17 +237,28 @@ module slot_leak_harness #(
     end
   end
 
+  // With RESIDENT set the stream is DELETEs of the symbolic route
+  always @(*) begin
+    if (RESIDENT && start_now) begin
+      assume (pick_op == OP_DELETE && pkt_is_route);
+    end
+  end
+
+  // Outstanding commands, oldest first
   reg cpl_first_reg;
-  reg cur_is_route_reg;
-  reg [3:0] cur_op_reg;
+  reg [1:0] queue_route_reg;
+  reg [7:0] queue_op_reg;
   wire cpl_header = m_cpl_tvalid && m_cpl_tready && cpl_first_reg;
   wire [3:0] cpl_status = m_cpl_tdata[CPL_STATUS_LSB+:4];
+  wire [1:0] queue_held = queue_count_reg == 2'd2 ? 2'b11 : queue_count_reg == 2'd1 ? 2'b01 : 2'b00;
+  wire head_is_route = queue_route_reg[0];
+  wire [3:0] head_op = queue_op_reg[3:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pkt_active_reg  <= 1'b0;
       pkt_beat_reg    <= 2'd0;
-      outstanding_reg <= 1'b0;
+      queue_count_reg <= 2'd0;
       cpl_first_reg   <= 1'b1;
     end else begin
       if (cmd_beat && s_cmd_tlast) begin
@@ -263,11 +270,7 @@ module slot_leak_harness #(
       end else if (start_now) begin
         pkt_active_reg <= 1'b1;
       end
-      if (header_taken) begin
-        outstanding_reg <= 1'b1;
-      end else if (cpl_header) begin
-        outstanding_reg <= 1'b0;
-      end
+      queue_count_reg <= queue_count_reg + {1'b0, header_taken} - {1'b0, cpl_header};
       if (m_cpl_tvalid && m_cpl_tready) begin
         cpl_first_reg <= m_cpl_tlast;
       end
@@ -282,37 +285,162 @@ module slot_leak_harness #(
       pkt_addr_reg <= cmd_addr;
       pkt_nh_reg   <= cmd_nh;
     end
+    if (cpl_header) begin
+      queue_route_reg[0] <= queue_route_reg[1];
+      queue_op_reg[3:0]  <= queue_op_reg[7:4];
+    end
     if (header_taken) begin
-      cur_is_route_reg <= pkt_is_route;
-      cur_op_reg       <= pkt_op;
+      if (queue_count_reg == 2'd0 || (queue_count_reg == 2'd1 && cpl_header)) begin
+        queue_route_reg[0] <= pkt_is_route;
+        queue_op_reg[3:0]  <= pkt_op;
+      end else begin
+        queue_route_reg[1] <= pkt_is_route;
+        queue_op_reg[7:4]  <= pkt_op;
+      end
     end
   end
 
   // Committed and in-flight state of the symbolic route
   reg committed_reg;
   reg deleted_reg;
-  wire in_flight = outstanding_reg && cur_is_route_reg &&
-      (cur_op_reg == OP_INSERT || cur_op_reg == OP_DELETE);
+  reg [1:0] route_in_flight;
+  reg [1:0] route_changing;
+  integer entry;
+
+  always @(*) begin
+    for (entry = 0; entry < 2; entry = entry + 1) begin
+      route_in_flight[entry] = queue_held[entry] && queue_route_reg[entry] &&
+          (queue_op_reg[entry*4+:4] == OP_INSERT || queue_op_reg[entry*4+:4] == OP_DELETE);
+      route_changing[entry] = queue_held[entry] && queue_route_reg[entry] &&
+          (queue_op_reg[entry*4+:4] == OP_DELETE || queue_op_reg[entry*4+:4] == OP_MODIFY);
+    end
+  end
+
+  wire in_flight = |route_in_flight;
+  wire changing = |route_changing;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      committed_reg <= 1'b0;
+      committed_reg <= RESIDENT;
       deleted_reg   <= 1'b0;
-    end else if (cpl_header && cur_is_route_reg && cpl_status == ST_OK) begin
-      if (cur_op_reg == OP_INSERT) begin
+    end else if (cpl_header && head_is_route && cpl_status == ST_OK) begin
+      if (head_op == OP_INSERT) begin
         committed_reg <= 1'b1;
       end
-      if (cur_op_reg == OP_DELETE) begin
+      if (head_op == OP_DELETE) begin
         committed_reg <= 1'b0;
         deleted_reg   <= committed_reg;
       end
     end
   end
 
+  // Slot decoding
+  localparam VRF_MSB = SLOT_PAYLOAD_BITS - 1;
+  localparam LEN_MSB = VRF_MSB - VRF_BITS;
+  localparam TAG_MSB = LEN_MSB - V4_LEN_BITS;
+
+  function holds_route;
+    input [SLOT_DATA_BITS-1:0] data;
+    input [VRF_BITS-1:0] vrf;
+    input [7:0] len;
+    input [V4_BITS-1:0] addr;
+    reg [V4_TAG_BITS-1:0] tag;
+    reg [V4_BITS-1:0] stored_addr;
+    reg [V4_BITS-1:0] mask;
+    begin
+      tag = data[TAG_MSB-:V4_TAG_BITS];
+      stored_addr = {tag[V4_TAG_BITS-1-:TAG_HEAD], {SET_BITS{1'b0}}, tag[TAG_TAIL-1:0]};
+      mask = ~({V4_BITS{1'b1}} >> len);
+      holds_route = data[SLOT_VALID_BIT] && data[SLOT_TYPE_MSB:SLOT_TYPE_LSB] == TYPE_V4 &&
+          data[VRF_MSB-:VRF_BITS] == vrf &&
+          {{(8 - V4_LEN_BITS) {1'b0}}, data[LEN_MSB-:V4_LEN_BITS]} == len &&
+          ((stored_addr ^ addr) & mask & OUTSIDE_INDEX) == {V4_BITS{1'b0}};
+    end
+  endfunction
+
+  // Symbolic slot
+  wire [ROW_BITS-1:0] row0 = u_top.g_bank[0].u_bank.u_ram.mem[slot_set];
+  wire [ROW_BITS-1:0] row1 = u_top.g_bank[1].u_bank.u_ram.mem[slot_set];
+  wire [ROW_BITS-1:0] row = slot_bank == 1'b0 ? row0 : row1;
+  wire [SLOT_DATA_BITS-1:0] data = row[slot_way*SLOT_BITS+:SLOT_DATA_BITS];
+  wire slot_valid = data[SLOT_VALID_BIT];
+  wire slot_holds_route = holds_route(data, route_vrf, route_len, route_addr);
+
+  // Candidate rows of the symbolic route, from the skew of the
+  // specification. A route of the class shorter than P has 2^(P - len)
+  // copies that differ in the index field only.
+  localparam [LEN_BITS-1:0] SET_LEN = SET_BITS;
+  localparam [TAG_BITS-1:0] V4_TAG_MASK = {V4_TAG_BITS{1'b1}} << (TAG_BITS - V4_TAG_BITS);
+  localparam [TAG_BITS-1:0] V6S_TAG_MASK = {V6S_TAG_BITS{1'b1}} << (TAG_BITS - V6S_TAG_BITS);
+  localparam [LEN_BITS-1:0] FIXED_BITS = (CLASS_MIN > CLASS_P ? CLASS_MIN : CLASS_P) - SET_LEN;
+  localparam COPIES = 1 << (CLASS_P - CLASS_MIN);
+
+  `include "walk_visible_skew.vh"
+
+  wire [ADDR_BITS-1:0] route_prefix = {route_addr, {ADDR_BITS{1'b0}}} >> V4_BITS;
+  wire [TAG_BITS-1:0] route_tag = prefix_tag(route_prefix, CLASS_P, 1'b0);
+  wire [SET_BITS-1:0] route_fold = fold_key(route_vrf, route_tag, FIXED_BITS, 1'b0);
+  wire route_in_class = route_len >= CLASS_MIN && route_len <= CLASS_MAX;
+  wire [7:0] route_gap = route_len < CLASS_P ? CLASS_P - route_len : 8'd0;
+
+  wire [COPIES-1:0] copy_present;
+  wire [COPIES*NUM_BANKS*WAYS-1:0] copy_found;
+  wire [NUM_BANKS*SETS*COPIES-1:0] copy_rows;
+  genvar copy;
+  genvar member_set;
+  genvar bank;
+  genvar way;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      wire [ADDR_BITS-1:0] copy_prefix = route_prefix | (copy << (ADDR_BITS - CLASS_P));
+      wire [ADDR_BITS-1:0] index_window = copy_prefix >> (ADDR_BITS - CLASS_P);
+      wire [NUM_BANKS*WAYS-1:0] found;
+      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
+        localparam [SET_BITS*SET_BITS-1:0] MATRIX = bank_matrix(bank);
+        wire [SET_BITS-1:0] hash;
+        for (way = 0; way < SET_BITS; way = way + 1) begin : g_hash
+          assign hash[way] = ^(route_fold & MATRIX[way*SET_BITS+:SET_BITS]);
+        end
+        wire [SET_BITS-1:0] set = index_window[SET_BITS-1:0] ^ hash;
+        for (member_set = 0; member_set < SETS; member_set = member_set + 1) begin : g_member
+          assign copy_rows[(bank*SETS+member_set)*COPIES+copy] = (set == member_set) &&
+              ((copy >> route_gap) == 0);
+        end
+        wire [ROW_BITS-1:0] candidate = u_top.g_bank[bank].u_bank.u_ram.mem[set];
+        for (way = 0; way < WAYS; way = way + 1) begin : g_way
+          assign found[bank*WAYS+way] = holds_route(
+              candidate[way*SLOT_BITS+:SLOT_DATA_BITS], route_vrf, route_len, route_addr
+          );
+        end
+      end
+      assign copy_present[copy] = (copy >> route_gap) != 0 || |found;
+      assign copy_found[copy*NUM_BANKS*WAYS+:NUM_BANKS*WAYS] = found;
+    end
+  endgenerate
+
+  // The overflow store holds the route unexpanded
+  wire [OVF_DEPTH-1:0] ovf_found;
+  genvar ovf_index;
+  generate
+    for (ovf_index = 0; ovf_index < OVF_DEPTH; ovf_index = ovf_index + 1) begin : g_ovf
+      assign ovf_found[ovf_index] = u_top.u_ovf.g_entry[ovf_index].u_entry.valid_reg &&
+          u_top.u_ovf.g_entry[ovf_index].u_entry.family_reg == FAMILY_V4 &&
+          u_top.u_ovf.g_entry[ovf_index].u_entry.vrf_reg == route_vrf &&
+          u_top.u_ovf.g_entry[ovf_index].u_entry.len_reg == route_len &&
+          u_top.u_ovf.g_entry[ovf_index].u_entry.prefix_reg == route_prefix;
+    end
+  endgenerate
+
+  wire ovf_holds_route = |ovf_found;
+  wire route_whole = (route_in_class && &copy_present) || ovf_holds_route;
+
   // Banks and sweep agent
   // wtn_ecc is cut by the script, so there is no init sweep, repair or
   // scrub. The rows are held empty in the first cycle after reset instead,
-  // which is what the init sweep leaves.
+  // which is what the init sweep leaves. With RESIDENT set the symbolic
+  // route starts committed instead: each of its copies sits in exactly one
+  // way of its candidate rows, written as an insert writes it, no other slot
+  // holds its key, and the other slots may hold anything.
   reg after_reset_reg = 1'b0;
   integer set_index;
 
@@ -320,11 +448,13 @@ module slot_leak_harness #(
     after_reset_reg <= started_reg;
   end
 
+  wire first_cycle = started_reg && !after_reset_reg;
+
   always @(*) begin
     assume (u_top.init_done);
     assume (!u_top.sweeping);
     assume (!u_top.ecc_mq_valid);
-    if (started_reg && !after_reset_reg) begin
+    if (first_cycle && !RESIDENT) begin
       for (set_index = 0; set_index < SETS; set_index = set_index + 1) begin
         assume (u_top.g_bank[0].u_bank.u_ram.mem[set_index] == {ROW_BITS{1'b0}});
         assume (u_top.g_bank[1].u_bank.u_ram.mem[set_index] == {ROW_BITS{1'b0}});
@@ -332,33 +462,58 @@ module slot_leak_harness #(
     end
   end
 
-  // Symbolic slot, decoded
-  wire [ROW_BITS-1:0] row0 = u_top.g_bank[0].u_bank.u_ram.mem[slot_set];
-  wire [ROW_BITS-1:0] row1 = u_top.g_bank[1].u_bank.u_ram.mem[slot_set];
-  wire [ROW_BITS-1:0] row = slot_bank == 1'b0 ? row0 : row1;
-  wire [SLOT_DATA_BITS-1:0] data = row[slot_way*SLOT_BITS+:SLOT_DATA_BITS];
-
-  localparam VRF_MSB = SLOT_PAYLOAD_BITS - 1;
-  localparam LEN_MSB = VRF_MSB - VRF_BITS;
-  localparam TAG_MSB = LEN_MSB - V4_LEN_BITS;
-
-  wire slot_valid = data[SLOT_VALID_BIT];
-  wire [2:0] slot_type = data[SLOT_TYPE_MSB:SLOT_TYPE_LSB];
-  wire [VRF_BITS-1:0] slot_vrf = data[VRF_MSB-:VRF_BITS];
-  wire [V4_LEN_BITS-1:0] slot_len = data[LEN_MSB-:V4_LEN_BITS];
-  wire [V4_TAG_BITS-1:0] slot_tag = data[TAG_MSB-:V4_TAG_BITS];
-  wire [V4_BITS-1:0] slot_addr = {
-    slot_tag[V4_TAG_BITS-1-:TAG_HEAD], {SET_BITS{1'b0}}, slot_tag[TAG_TAIL-1:0]
+  // Resident start
+  wire [NUM_BANKS*SETS*WAYS-1:0] holds_anywhere;
+  wire [NUM_BANKS*SETS*WAYS-1:0] candidate_position;
+  wire [NUM_BANKS*SETS*WAYS-1:0] well_formed;
+  wire [V4_TAG_BITS-1:0] route_stored_tag = {
+    route_addr[V4_BITS-1-:TAG_HEAD], route_addr[TAG_TAIL-1:0]
   };
+  genvar start_set;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_start_bank
+      for (start_set = 0; start_set < SETS; start_set = start_set + 1) begin : g_start_set
+        wire [ROW_BITS-1:0] start_row = u_top.g_bank[bank].u_bank.u_ram.mem[start_set];
+        for (way = 0; way < WAYS; way = way + 1) begin : g_start_way
+          localparam POSITION = (bank * SETS + start_set) * WAYS + way;
+          wire [SLOT_DATA_BITS-1:0] start_data = start_row[way*SLOT_BITS+:SLOT_DATA_BITS];
+          assign holds_anywhere[POSITION] = holds_route(
+              start_data, route_vrf, route_len, route_addr
+          );
+          assign well_formed[POSITION] = start_data[TAG_MSB-:V4_TAG_BITS] == route_stored_tag &&
+              start_data[SLOT_PAYLOAD_BITS-V4_USED_BITS-1:0] == {(SLOT_PAYLOAD_BITS - V4_USED_BITS) {1'b0}};
+          assign candidate_position[POSITION] = |copy_rows[(bank*SETS+start_set)*COPIES+:COPIES];
+        end
+      end
+    end
+  endgenerate
 
-  wire slot_holds_route = slot_valid && slot_type == TYPE_V4 && slot_vrf == route_vrf &&
-      {{(8 - V4_LEN_BITS) {1'b0}}, slot_len} == route_len &&
-      ((slot_addr ^ route_addr) & route_mask & OUTSIDE_INDEX) == {V4_BITS{1'b0}};
+  integer copy_index;
+  reg [NUM_BANKS*WAYS-1:0] copy_slots;
 
-  // No leak
+  always @(*) begin
+    copy_slots = {(NUM_BANKS * WAYS) {1'b0}};
+    if (RESIDENT && first_cycle) begin
+      assume (route_in_class);
+      assume ((holds_anywhere & ~(candidate_position & well_formed)) ==
+              {(NUM_BANKS * SETS * WAYS) {1'b0}});
+      for (copy_index = 0; copy_index < COPIES; copy_index = copy_index + 1) begin
+        copy_slots = copy_found[copy_index*NUM_BANKS*WAYS+:NUM_BANKS*WAYS];
+        if ((copy_index >> route_gap) == 0) begin
+          assume (copy_slots != {(NUM_BANKS * WAYS) {1'b0}});
+          assume ((copy_slots & (copy_slots - 1'b1)) == {(NUM_BANKS * WAYS) {1'b0}});
+        end
+      end
+    end
+  end
+
+  // No leak, and no committed route missing a copy
   always @(*) begin
     if (rst_n && slot_holds_route) begin
       assert (committed_reg || in_flight);
+    end
+    if (rst_n && committed_reg && !changing && route_len != 8'd0) begin
+      assert (route_whole);
     end
   end
 
@@ -366,9 +521,10 @@ module slot_leak_harness #(
   always @(*) begin
     if (rst_n) begin
       cover (slot_valid);
-      cover (committed_reg);
-      cover (slot_holds_route && committed_reg && !outstanding_reg);
-      cover (deleted_reg && !outstanding_reg);
+      cover (committed_reg && !changing && route_in_class);
+      cover (slot_holds_route && committed_reg && queue_count_reg == 2'd0);
+      cover (deleted_reg && queue_count_reg == 2'd0);
+      cover (deleted_reg && queue_count_reg == 2'd0 && route_len < CLASS_P);
     end
   end
 

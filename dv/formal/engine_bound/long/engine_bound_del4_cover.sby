@@ -1,0 +1,30 @@
+# Cover points of engine_bound_del at four banks: a route of several copies
+# completes, a transaction reaches 9 operations, a flush writes a row, and the
+# progress limits are met exactly. A cover run to depth 56, outside CI, which
+# holds every trace found (the deepest, a transaction of 9 operations, ends at
+# step 49).
+
+[options]
+mode cover
+depth 56
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I . wtn_eng_seq.v wtn_ins_class.v wtn_ins_pick.v wtn_del.v engine_bound_del_harness.sv -G PROPERTIES=8 -G NUM_BANKS=4 --top engine_bound_del_harness
+prep -flatten -top engine_bound_del_harness
+memory_map
+opt
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -zero
+
+[files]
+rtl/wtn_defs.vh
+rtl/wtn_eng_seq.v
+rtl/wtn_ins_class.v
+rtl/wtn_ins_pick.v
+rtl/wtn_del.v
+dv/formal/engine_bound/engine_bound_del_harness.sv

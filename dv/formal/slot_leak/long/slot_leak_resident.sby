@@ -1,0 +1,62 @@
+# The properties of slot_leak from a table in which R is already committed:
+# each copy of R sits in one way of its candidate rows as an insert writes
+# it, no other slot holds its key and every other slot may hold anything.
+# Commands are DELETEs of R, with free completion backpressure. The DELETE
+# of a one-copy R completes OK by cycle 24, after which no slot may hold R.
+# A route of two copies takes a second transaction and is not complete
+# within the depth.
+#
+# Bounded, depth 26, with the cuts of slot_leak. Too long for CI. Steps 0 to
+# 23 pass in 11 minutes, and step 24 was still undecided after 9 minutes more.
+
+[options]
+mode bmc
+depth 26
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -I . slot_leak_harness.sv wtn_fifo.v wtn_len_pick.v wtn_ovf_level.v wtn_ram_sp.v slot_leak_secded_enc.v slot_leak_secded_dec.v wtn_arb.v wtn_bank.v wtn_cmd.v wtn_cmp_entry.v wtn_cmp_bank.v wtn_popcount.v wtn_cmp.v wtn_csr_check.v wtn_csr.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v wtn_del.v wtn_ecc_fault.v wtn_ecc_queue.v wtn_ecc.v wtn_first_set.v wtn_ins.v wtn_skew.v wtn_key.v wtn_ovf_entry.v wtn_ovf.v wtn_sched.v wtn_slot_pipe.v wtn_top.v -G RESIDENT=1 --top slot_leak_harness
+prep -top slot_leak_harness
+cutpoint w:u_top.class_cfg w:u_top.bank_owner w:u_top.enabled w:u_top.clear_req w:u_top.scrub_rate w:u_top.fault_pop w:u_top.csr_mq_valid w:u_top.csr_mq_last w:u_top.csr_mq_data w:u_top.init_done w:u_top.sweeping w:u_top.ecc_mq_valid w:u_top.ecc_mq_last w:u_top.ecc_mq_data
+opt_clean
+memory_map
+opt -fast
+
+[files]
+dv/formal/slot_leak/slot_leak_harness.sv
+dv/formal/walk_visible/walk_visible_skew.vh
+dv/formal/slot_leak/slot_leak_secded_enc.v
+dv/formal/slot_leak/slot_leak_secded_dec.v
+rtl/wtn_defs.vh
+rtl/wtn_fifo.v
+rtl/wtn_len_pick.v
+rtl/wtn_ovf_level.v
+rtl/wtn_ram_sp.v
+rtl/wtn_arb.v
+rtl/wtn_bank.v
+rtl/wtn_cmd.v
+rtl/wtn_cmp_entry.v
+rtl/wtn_cmp_bank.v
+rtl/wtn_popcount.v
+rtl/wtn_cmp.v
+rtl/wtn_csr_check.v
+rtl/wtn_csr.v
+rtl/wtn_ins_class.v
+rtl/wtn_ins_pick.v
+rtl/wtn_ins_walk.v
+rtl/wtn_eng_seq.v
+rtl/wtn_del.v
+rtl/wtn_ecc_fault.v
+rtl/wtn_ecc_queue.v
+rtl/wtn_ecc.v
+rtl/wtn_first_set.v
+rtl/wtn_ins.v
+rtl/wtn_skew.v
+rtl/wtn_key.v
+rtl/wtn_ovf_entry.v
+rtl/wtn_ovf.v
+rtl/wtn_sched.v
+rtl/wtn_slot_pipe.v
+rtl/wtn_top.v
