@@ -230,6 +230,11 @@ property is also written as concurrent SVA in a bound checker, so it runs in
 every Verilator test that binds the unit. Each proof was shown to fail on a
 copy of the RTL with one line broken.
 
+CI runs every proof in ``dv/formal/<group>/``. The runs in
+``dv/formal/<group>/long/`` (engine_bound_del4 with its cover run, and
+slot_leak_resident) take too long for CI and are run by ``make formal-long``.
+Both targets print the wall and CPU time of each proof.
+
 =================== ================================= ===================== ======================================
 Proof               Property                          Engine, depth         Abstraction and what it leaves out
 =================== ================================= ===================== ======================================
@@ -252,17 +257,28 @@ arb_longest (2)     the result is the longest         smtbmc k-induction,   wtn_
 engine_bound_* (3)  the insert and delete engines'    abc pdr, unbounded    grant within W cycles and responses 7
                     operations per transaction,                             cycles after issue with free data; the
                     transactions per copy, copy                             delete limit of 2 x banks + 1 is
-                    order and promptness                                    proved at two banks
+                    order and promptness                                    proved at two banks in CI, and at four
+                                                                            banks with the other sizes reduced by
+                                                                            engine_bound_del4 (long)
 sched_wait (3)      every agent is granted within     smtbmc k-induction,   agents keep their stated transaction
                     its stated wait                   depth 2, with an      lengths and promptness (checked by
                                                       inductive invariant   engine_bound and the checkers)
 slot_occ (4)        class occupancy equals the valid  smtbmc k-induction,   agents free, bound by the WRITE_ROW
                     slots of the banks it owns        depth 8               obligation on old_valid, which the
                                                                             leak checker asserts in every test
-slot_leak (4)       a slot holding a copy of R means  smtbmc bmc, depth 28  ``wtn_top`` without the register block
-                    R is committed or its insert or                         and ``wtn_ecc``, IPv4 commands only;
-                    delete is in flight                                     one INSERT completes within the depth,
-                                                                            a following DELETE does not
+slot_leak (4)       a slot holding a copy of R means  abc bmc3, depth 28    ``wtn_top`` without the register
+                    R is committed or its insert or                         block, ``wtn_ecc`` and the searches,
+                    delete is in flight, and a                              SECDED code passed through; empty
+                    committed R has every copy in                           banks, INSERT, DELETE and MODIFY of
+                    one of its candidate rows, or                           any IPv4 route; one INSERT completes
+                    its entry in the overflow store,                        (cycle 27) and the next command starts
+                    unless its own DELETE or MODIFY
+                    is in flight
+slot_leak_resident  the same                          smtbmc yices, bmc     as slot_leak, but R starts committed,
+(4)                                                   depth 26, undecided   each copy in one way of its candidate
+                                                      from step 24 (long)   rows, the other slots free, and the
+                                                                            commands are DELETEs of R; the DELETE
+                                                                            of a one-copy R completes by cycle 24
 cmd_order (5)       each command completes exactly    smtbmc k-induction,   engines free, each done only while it
                     once, in order                    depth 4, with         holds a command; eventual completion
                                                       invariants            rests on engine_bound
@@ -271,6 +287,33 @@ cmd_order (5)       each command completes exactly    smtbmc k-induction,   engi
 The per-command bound of the specification is composed from sched_wait and
 engine_bound: every transaction of a command waits at most its engine's turn,
 and its maintenance cycles come at most 16 cycles apart.
+
+The no-leak proof is split by where the symbolic route R starts. slot_leak
+starts from empty banks and takes any IPv4 INSERT, DELETE and MODIFY, and
+within its depth one INSERT completes and the next command starts.
+slot_leak_resident starts with R committed and runs DELETEs of R, so a DELETE
+completes inside the depth and the banks are then checked to hold no copy of
+R. It passes steps 0 to 23 in 11 minutes, but step 24, the first in which the
+DELETE can have completed, was still undecided when the run was stopped 9
+minutes later, so the DELETE half of the property is not proved. On a copy of
+the RTL whose DELETE leaves the entry in place, the same run with its first 23
+steps skipped fails at step 24 within a minute. The cycles given were found by
+cover runs with smtbmc yices, run by hand.
+
+In one trace from empty banks, an INSERT of R and then a DELETE of R need
+about 48 cycles, because the DELETE's header is taken at cycle 25 and a DELETE
+takes 23 cycles from its header. That run was tried with smtbmc yices on free
+routes and passed steps 0 to 30 in 18 minutes, after which step 31 was still
+undecided after 4 minutes, so it is not among the proofs.
+
+The leak checker asserts both properties in every test that binds it. Each
+written entry must be a committed route or one in flight. Each committed key
+must keep its copies, counted from the rows and overflow entries written: the
+slots holding the key plus its copies times its overflow entries must reach
+the committed routes of the key times their copies. A DELETE, MODIFY or
+FLUSH_VRF in flight that covers the key excuses it. The count stops until the
+next clearing sweep after a reset, a raw way, a layout change or a WRITE_SLOT,
+because the counts no longer follow the routes then.
 
 Cover points
 ------------
