@@ -54,7 +54,7 @@ export OBJCACHE   ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
-.PHONY: all test coverage churn fill flood lint elab formal mutants synth synth-units \
+.PHONY: all test coverage churn fill flood lint elab formal formal-long mutants synth synth-units \
         synth-units-pnr synth-pnr pnr gatesim gate-netlist gate-smoke gate-reset \
         clean FORCE
 
@@ -109,9 +109,13 @@ lint-tb-%: FORCE
 elab:
 	@scripts/elab.sh $(TOP) $(FILELIST) $(REDUCED_PARAMS)
 
-# SymbiYosys proofs at the reduced size, every dv/formal/*/*.sby
+# SymbiYosys proofs at the reduced size, every dv/formal/*/*.sby, and the
+# deeper ones in dv/formal/*/long, too long for CI
 formal:
 	@scripts/formal.sh
+
+formal-long:
+	@FORMAL_LONG=1 FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-3600} scripts/formal.sh
 
 # Mutation testing
 mutants:
