@@ -138,3 +138,123 @@ bind wtn_ecc_fault wtn_ecc_fault_chk #(
     .FAULT_ENTRIES (FAULT_DEPTH),
     .POISON_ENTRIES(POISON_DEPTH)
 ) u_fault_chk (.*);
+
+// Test plan cover points
+bind wtn_top wtn_cover_top_chk #(
+    .NUM_BANKS   (NUM_BANKS),
+    .SET_BITS    (SET_BITS),
+    .WAYS        (WAYS),
+    .V4_BITS     (V4_BITS),
+    .V6_BITS     (V6_BITS),
+    .VRF_BITS    (VRF_BITS),
+    .NH_BITS     (NH_BITS),
+    .OVF_DEPTH   (OVF_DEPTH),
+    .REPAIR_DEPTH(REPAIR_DEPTH)
+) u_cover_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_result_valid(m_result_valid),
+    .m_result_ready(m_result_ready),
+    .m_cpl_tvalid  (m_cpl_tvalid),
+    .m_cpl_tready  (m_cpl_tready),
+    .m_cpl_tdata   (m_cpl_tdata),
+    .m_cpl_tlast   (m_cpl_tlast),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .class_cfg     (class_cfg),
+    .bank_owner    (bank_owner),
+    .en_state      (u_csr.en_state_reg),
+    .check_pass    (u_csr.check_pass),
+    .s7_valid      (s7_valid),
+    .s7_search     (s7_search),
+    .s7_force_miss (s7_force_miss),
+    .s7_family     (s7_family),
+    .s7_bank_hit   (s7_bank_hit),
+    .s7_bank_len   (s7_bank_len),
+    .s7_ovf_hit    (s7_ovf_hit),
+    .s7_ovf_len    (s7_ovf_len),
+    .s7_def_hit    (u_arb.s7_def_hit_reg),
+    .s7_rpt_valid  (s7_rpt_valid),
+    .s7_rpt_corr   (s7_rpt_corr),
+    .s7_rpt_unc    (s7_rpt_unc),
+    .def_rpt_valid (def_rpt_valid),
+    .def_rpt_err   (def_rpt_err),
+    .ovf_count     (ovf_count)
+);
+
+bind wtn_ins wtn_cover_ins_chk #(
+    .NUM_BANKS   (NUM_BANKS),
+    .SET_BITS    (SET_BITS),
+    .WAYS        (WAYS),
+    .V4_BITS     (V4_BITS),
+    .V6_BITS     (V6_BITS),
+    .VRF_BITS    (VRF_BITS),
+    .NH_BITS     (NH_BITS),
+    .OVF_DEPTH   (OVF_DEPTH),
+    .REPAIR_DEPTH(REPAIR_DEPTH)
+) u_cover_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .step_reg     (step_reg),
+    .plan_step    (plan_step),
+    .step         (step),
+    .issue        (issue),
+    .start        (start),
+    .copy_failed  (copy_failed),
+    .mq_op_reg    (mq_op_reg),
+    .mq_evalid_reg(mq_evalid_reg),
+    .kind_reg     (kind_reg),
+    .seq_state    (u_seq.state_reg),
+    .walk_busy    (walk_busy),
+    .walk_depth   (4'(walk_depth)),
+    .walk_push    (u_walk.push),
+    .walk_room    (u_walk.s1_room_reg),
+    .walk_way     (u_walk.pick_way_hot),
+    .walk_err     (u_walk.s1_err_reg)
+);
+
+bind wtn_del wtn_cover_del_chk u_cover_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .step_reg (step_reg),
+    .seq_state(u_seq.state_reg)
+);
+
+bind wtn_cmd wtn_cover_cmd_chk u_cover_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .state_reg(state_reg)
+);
+
+bind wtn_ecc wtn_cover_ecc_chk #(
+    .NUM_BANKS   (NUM_BANKS),
+    .SET_BITS    (SET_BITS),
+    .WAYS        (WAYS),
+    .V4_BITS     (V4_BITS),
+    .V6_BITS     (V6_BITS),
+    .VRF_BITS    (VRF_BITS),
+    .NH_BITS     (NH_BITS),
+    .OVF_DEPTH   (OVF_DEPTH),
+    .REPAIR_DEPTH(REPAIR_DEPTH)
+) u_cover_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .state_reg       (state_reg),
+    .scrub_issue     (scrub_issue),
+    .req_set_reg     (req_set_reg),
+    .queue_head_valid(queue_head_valid),
+    .bank_head_set   (bank_head_set),
+    .def_head_key    (def_head_key),
+    .queue_push      (queue_push),
+    .queue_drop      (queue_drop),
+    .def_push        (def_push),
+    .def_drop        (def_drop),
+    .cur_valid_reg   (cur_valid_reg),
+    .cur_is_def_reg  (cur_is_def_reg),
+    .cur_set_reg     (cur_set_reg),
+    .bank0_count     (g_bank[0].u_queue.count_reg),
+    .def_count       (u_def_queue.count_reg)
+);
