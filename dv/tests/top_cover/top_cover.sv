@@ -462,7 +462,7 @@ module top_cover;
     int runs;
     runs = 0;
     for (int depth = 4; depth <= 6; depth++) begin
-      for (int trial = 0; trial < 4; trial++) begin
+      for (int trial = 0; trial < 8; trial++) begin
         bit done;
         chain_walk(depth, done);
         runs += done;
