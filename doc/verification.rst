@@ -136,9 +136,12 @@ top_walk     Directed walks built from the specification's skew so that
              that meet a row twice, a single-bit error in a moved slot next to
              a double-bit error in its row, saturating searches of every route
              of a depth-3 walk, a walk that fails at depth 8 with the overflow
-             store free and full, and repeated inserts of existing expanded
-             routes under searches that hit them (``top_walk_exists``). Checks
-             the 19-cycle and 304-cycle bounds per copy.
+             store free and full, repeated inserts of existing expanded
+             routes under searches that hit them (``top_walk_exists``), and
+             chains of four-way and two-way entries that walk every depth
+             from 0 to 8 and fail one past (``top_walk_chain``,
+             ``top_walk_chain_two_way``). Checks the 19-cycle and 304-cycle
+             bounds per copy.
 top_corner   Expansion onto more-specific routes and its deletion, one prefix
              in 64 VRFs, searches while a route is rewritten, /0 /32 /127
              /128 routes, both defaults in one VRF and the delete of one,
@@ -275,21 +278,106 @@ and its maintenance cycles come at most 16 cycles apart.
 Cover points
 ------------
 
-The harness counts the result kinds, the searches with a command in flight
-and the stalled handshakes, and prints them at the end of every test. The
-other points are steps of the directed tests above.
+Every point of the plan is a ``cover property`` in a bound checker, so it is
+counted in the coverage data of each ``make test`` run (Verilator's
+``--coverage-user``). ``dv/checkers/wtn_cover_chk.sv`` holds one checker per
+unit, each bound in ``dv/checkers/wtn_bind.sv``: ``wtn_cover_top_chk`` on
+``wtn_top``, ``wtn_cover_ins_chk`` on ``wtn_ins``, ``wtn_cover_del_chk`` on
+``wtn_del``, ``wtn_cover_cmd_chk`` on ``wtn_cmd`` and ``wtn_cover_ecc_chk`` on
+``wtn_ecc``. Each point is written out on its own line, because Verilator
+merges the copies of a cover property in a generate loop into one count. The
+harness still prints its own counts of result kinds and stalled handshakes at
+the end of every test.
 
-* Every completion status, and every malformed kind (unknown opcode, early
-  tlast, late tlast, length, VRF, bank, set, way and overflow entry out of
-  range).
-* Searches that hit a route, hit a default and miss, in both families.
-* A search accepted while a command on the same route is in flight.
-* Results taken with ``m_result_ready`` stalled and completions with
-  ``m_cpl_tready`` stalled.
-* Single-bit flips in data and check bits, double-bit flips, several rows of
-  one bank queued at once, flips in both default tables.
-* Reset during a command packet, during a result burst, and with completions
-  waiting.
+A reset point is hit in the cycle in which ``rst_n`` is first sampled low
+while the unit holds that state, so it names the work that the reset cut
+short. A walk's depth is the number of entries it moved, counted from the
+copy's READ_MOVE operations, and a walk fails when its copy finds no room
+after at least one move.
+
+Most points are reached by the ordinary tests. The rest are reached by
+``top_cover``, which runs at the reduced size on the shared reduced build,
+and by the chain cases of ``top_walk``. ``top_cover_status`` sends every opcode disabled,
+well-formed and malformed, fills the overflow store with routes no class
+covers, searches a route, an expanded copy, an overflow entry and a default
+in both families under backpressure, writes every register, and enables
+eleven layouts that each break one condition of the enable check.
+``top_cover_walk`` fills an IPv4 and a two-way IPv6 class with random routes
+until three inserts complete FULL, 40 times over, and then builds chains of
+two-way entries for walks of depth 4 to 6. ``top_cover_ecc`` flips a bit in
+every slot of a full class with searches and scrub off, then deletes and
+inserts so that walks move the flipped entries, and flips the defaults of
+every VRF (one of them twice) and searches them back to back.
+``top_cover_reset`` waits, under mixed commands, searches, flips and a fast
+scrub, for each state in turn and applies reset in that cycle.
+``top_walk_chain`` builds chains of rows at the full size, each row full of
+four-way entries that share their other row with the entries of the next and
+the last row free. The walk of a new route then moves exactly one entry per
+row of the chain, for every depth from 0 to 8, and fails on a chain of 9.
+``top_walk_chain_two_way`` does the same with two-way entries.
+
+The last column lists the runs in which the point was seen. They were
+measured on every reduced top-level test, ``top_walk_chain`` and
+``top_walk_chain_two_way``. The full-size runs of the other tests were not
+measured.
+
+================================================ ========= ==========================================
+Point                                            Checker   Hit by
+================================================ ========= ==========================================
+every opcode with every status the status        top       top_cover_status (all), top_corner (all
+table allows it (22), and an unknown opcode                but MODIFY BAD_COMMAND and the DISABLED
+completing BAD_COMMAND                                     completions of MODIFY, READ_SLOT,
+                                                           WRITE_SLOT and FLUSH_VRF)
+a result taken after ``m_result_ready`` was      top       top_cover_status, top_cover_reset,
+low, a completion beat taken after                         top_churn, top_reset
+``m_cpl_tready`` was low
+result source crossed with family: bank entry,   top       top_cover_status (all but the IPv6
+expanded copy, overflow entry, default, miss               expanded copy), top_lookup, top_reset
+(10)                                                       (all)
+a search finding a single-bit or a double-bit    top       top_ecc (both), top_flood and
+error in a bank slot                                       top_cover_reset (single-bit)
+a read finding a single-bit or a double-bit      top       top_cover_ecc (all but the IPv6
+error in an IPv4 or IPv6 default entry (4)                 double-bit), top_ecc (all but the IPv4
+                                                           double-bit), top_flood (single-bit)
+the overflow store full                          top       top_cover_status, top_corner, top_fill
+an overflow spill, and a spill after a failed    ins       top_cover_walk, top_fill, top_corner
+walk
+walk depth 0 to 8 for IPv4 entries (9)           ins       top_cover_reset, top_churn (all),
+                                                           top_cover_walk (0 to 7)
+walk depth 0 to 8 for two-way IPv6 entries (9)   ins       top_walk_chain_two_way (all),
+                                                           top_cover_walk (0 to 6)
+walk depth 0 to 8 for four-way IPv6 entries (9)  ins       top_walk_chain
+a walk that fails, per entry kind (3)            ins       top_cover_walk, top_fill (IPv4, two-way),
+                                                           top_walk_chain_two_way (two-way),
+                                                           top_walk_chain (four-way)
+a walk moving a victim with a corrected slot,    ins       top_cover_ecc, top_cover_reset and
+and a walk pushing a row with an uncorrectable             top_flood (corrected), top_ecc
+slot                                                       (uncorrectable)
+a full repair queue (bank 0, default table)      ecc       top_flood (both), top_ecc (default)
+a report dropped on a full repair queue (bank,   ecc       top_flood (bank), top_cover_ecc
+default table)                                             (default)
+a scrub read of a row waiting for or under       ecc       top_flood, top_flood_scrub (both),
+repair (bank row, default entry)                           top_cover_reset (bank row)
+a write to every register: the 17 single         top       top_cover_status; BANK_OWNER 2 to 15
+registers, CLASS_CFG and CLASS_OCC of every                exist only at the full size, where every
+class, BANK_OWNER of every bank, every COUNTER             test writes them as it configures
+                                                           (seen in top_walk_chain)
+each condition of the enable check alone         top       top_cover_status, top_mgmt (overlap and
+failing it (11)                                            a bank of a disabled class)
+reset in every step of ``wtn_ins`` (12) and of   ins       top_cover_reset
+its sequencer (6), and in the walk (a response
+in its pipeline, victims held while it
+searches, victims held while it writes)
+reset in every step of ``wtn_del`` (14) and of   del       top_cover_reset
+its sequencer (6)
+reset in every state of ``wtn_cmd`` (6)          cmd       top_cover_reset
+reset in every state of ``wtn_ecc`` (6)          ecc       top_cover_reset
+================================================ ========= ==========================================
+
+The older points in the unit checkers (a bank write after a read of its set,
+back-to-back bank reads, a forced maintenance cycle, a long grant wait, a
+spent repair turn, the repair agent held, a full result credit, a checked
+move and a checked occupancy) are hit by most reduced top-level tests.
 
 Running
 -------

@@ -4,7 +4,7 @@
 TOP_WALK_SRCS  = $(TOP_HARNESS_SRCS) dv/tests/top_walk/top_walk.sv dv/tests/top_walk/tb_top_walk.sv
 TOP_WALK_FLAGS := -CFLAGS -O0
 
-WALK_CASES := four_way revisit ecc depth3 fail exists
+WALK_CASES := four_way revisit ecc depth3 fail exists chain chain_two_way
 
 define walk_test
 TESTS += top_walk_$(1)

@@ -863,6 +863,79 @@ module top_walk;
              tb_top_tests.h.cycle, exists_maint);
   endtask
 
+  // Case: chains of rows, each row full of entries that share their other
+  // row with the entries of the next, and the last row free. Every victim in
+  // a row of the chain has the same row to go to, so a new route's walk from
+  // either of its rows moves exactly one entry per row of the chain. Chains
+  // one longer than WALK_DEPTH leave the walk no room.
+  task automatic chain_case();
+    chain_walks(4, 100, 128, 100, 13, 14, 20);
+  endtask
+
+  task automatic chain_two_way_case();
+    chain_walks(5, 40, 64, 40, 11, 12, 40);
+  endtask
+
+  task automatic chain_walks(int c, int min_len, int max_len, int p, int lo, int hi, int vrf_base);
+    setup_class(c, min_len, max_len, p, lo, hi);
+    for (int depth = 0; depth <= WALK_DEPTH + 1; depth++) begin
+      group_t target, link;
+      key_t residents[$], kept[$], key;
+      place_t prior[$], later[$];
+      int status, maint, moved, ovf_before;
+      new_group(1, vrf_base + depth, -1, 0, target);
+      for (int side = 0; side < 2; side++) begin
+        int bank, set;
+        bank = side ? bank_hi : bank_lo;
+        set = side ? target.row_hi : target.row_lo;
+        for (int step = 0; step < depth; step++) begin
+          new_group(1, vrf_base + depth, bank, set, link);
+          kept.delete();
+          fill_row(link, bank, kept);
+          if (kept.size() != WAYS / entry_ways())
+            tb_top_tests.h.fail("setup: chain row not filled");
+          foreach (kept[i]) residents.push_back(kept[i]);
+          set = (bank == bank_lo) ? link.row_hi : link.row_lo;
+          bank = (bank == bank_lo) ? bank_hi : bank_lo;
+        end
+        expect_free(bank, set, WAYS / entry_ways(), "setup: chain end");
+      end
+      if (depth > 0) begin
+        expect_free(bank_lo, target.row_lo, 0, "setup");
+        expect_free(bank_hi, target.row_hi, 0, "setup");
+      end
+      locate_all(residents, prior);
+      read_ovf_count(ovf_before);
+
+      key = member(target);
+      walk_insert(key, residents, status, maint);
+      if (status != ST_OK)
+        tb_top_tests.h.fail($sformatf("chain of %0d: INSERT completed %0d", depth, status));
+      check_single_copy(key, status, maint);
+      locate_all(residents, later);
+      moved = count_moved(prior, later);
+      if (depth <= WALK_DEPTH) begin
+        place_t where;
+        locate(key, where);
+        if (moved != depth)
+          tb_top_tests.h.fail($sformatf("chain of %0d: walk moved %0d entries", depth, moved));
+        expect_ovf(ovf_before, "chain walk");
+        walks++;
+        depth_seen[moved]++;
+      end else begin
+        if (moved != 0)
+          tb_top_tests.h.fail($sformatf("chain of %0d: failed walk moved %0d entries", depth, moved));
+        expect_absent(key);
+        expect_ovf(ovf_before + 1, "failed chain walk");
+        tb_top_tests.h.model.class_slots[walk_class] -= entry_ways();
+        tb_top_tests.h.model.ovf_routes++;
+      end
+      check_occupancy();
+      $display("[%0d] class %0d, chain of %0d: %0d moved, %0d maintenance cycles",
+               tb_top_tests.h.cycle, c, depth, moved, maint);
+    end
+  endtask
+
   function automatic string case_text(string name);
     case (name)
       "four_way": return "four-way IPv6 entries displaced at depth 1 or 2";
@@ -871,6 +944,8 @@ module top_walk;
       "depth3": return "walks of exactly depth 3 under saturating searches of every route in their rows";
       "fail": return "walks that find no room, with the overflow store free and then full";
       "exists": return "repeated inserts of existing expanded routes under saturating searches";
+      "chain": return "four-way walks along chains of every depth from 0 to 8, and one past";
+      "chain_two_way": return "two-way walks along chains of every depth from 0 to 8, and one past";
       default: return "";
     endcase
   endfunction
@@ -889,6 +964,8 @@ module top_walk;
       "depth3": depth3_case();
       "fail": fail_case();
       "exists": exists_case();
+      "chain": chain_case();
+      "chain_two_way": chain_two_way_case();
       default: tb_top_tests.h.fail($sformatf("unknown walk case '%s'", name));
     endcase
     report_walks();
