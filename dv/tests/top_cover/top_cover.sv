@@ -572,6 +572,15 @@ module top_cover;
   target_t targets[$];
   bit traffic_on = 0;
 
+  // Step values named in the engines, needed where idle and busy share one
+  localparam int STEP_BEGIN = 0;
+  localparam int INS_STEP_FINISH = 11;
+  localparam int INS_STEP_WALK = 4;
+  localparam int INS_STEP_WRITE = 5;
+  localparam int DEL_STEP_FINISH = 13;
+  localparam int SEQ_IDLE = 0;
+  localparam int WALK_BUSY = 0;
+
   function automatic bit reached(target_t target);
     int ins_seq, del_seq;
     ins_seq = int'(tb_top_tests.h.dut.u_ins.u_seq.state_reg);
@@ -579,16 +588,16 @@ module top_cover;
     case (target.unit)
       UNIT_INS:
       return int'(tb_top_tests.h.dut.u_ins.step_reg) == target.value &&
-          (ins_seq != 0 || (target.value != 0 && target.value != 11));
+          (ins_seq != SEQ_IDLE || (target.value != STEP_BEGIN && target.value != INS_STEP_FINISH));
       UNIT_INS_SEQ: return ins_seq == target.value;
       UNIT_WALK: begin
-        if (target.value == 0) return tb_top_tests.h.dut.u_ins.walk_busy;
+        if (target.value == WALK_BUSY) return tb_top_tests.h.dut.u_ins.walk_busy;
         return int'(tb_top_tests.h.dut.u_ins.step_reg) == target.value &&
             tb_top_tests.h.dut.u_ins.walk_depth > 0;
       end
       UNIT_DEL:
       return int'(tb_top_tests.h.dut.u_del.step_reg) == target.value &&
-          (del_seq != 0 || (target.value != 0 && target.value != 13));
+          (del_seq != SEQ_IDLE || (target.value != STEP_BEGIN && target.value != DEL_STEP_FINISH));
       UNIT_DEL_SEQ: return del_seq == target.value;
       UNIT_CMD: return int'(tb_top_tests.h.dut.u_cmd.state_reg) == target.value;
       default: return int'(tb_top_tests.h.dut.u_ecc.state_reg) == target.value;
@@ -688,9 +697,9 @@ module top_cover;
     int missed;
     add_targets(UNIT_INS, 12);
     add_targets(UNIT_INS_SEQ, 6);
-    targets.push_back('{UNIT_WALK, 0});
-    targets.push_back('{UNIT_WALK, 4});
-    targets.push_back('{UNIT_WALK, 5});
+    targets.push_back('{UNIT_WALK, WALK_BUSY});
+    targets.push_back('{UNIT_WALK, INS_STEP_WALK});
+    targets.push_back('{UNIT_WALK, INS_STEP_WRITE});
     add_targets(UNIT_DEL, 14);
     add_targets(UNIT_DEL_SEQ, 6);
     add_targets(UNIT_CMD, 6);
