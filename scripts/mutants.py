@@ -6,11 +6,13 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path.cwd()
 TABLE = ROOT / "mutants/table.tsv"
 CI_UNITS = ROOT / "mutants/ci_units.txt"
+CI_ROWS = ROOT / "mutants/ci_rows.txt"
 WAIVERS = ROOT / "mutants/waivers.tsv"
 EQUIVALENT = ROOT / "mutants/equivalent.tsv"
 WORK = ROOT / "build/mutants"
@@ -84,50 +86,121 @@ def apply_mutant(copy, row):
     return None
 
 
+def timed(command, **options):
+    """Run a command; return its exit code, CPU seconds (children included) and wall
+    seconds."""
+    start = time.monotonic()
+    process = subprocess.Popen(command, **options)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return (process.returncode, usage.ru_utime + usage.ru_stime,
+            time.monotonic() - start)
+
+
 def run_test(copy, test):
-    """Run one test with the ordinary runner; return (kind, detail)."""
+    """Run one test with the ordinary runner; return (kind, detail, CPU, wall)."""
     result = copy / "build/test" / f"{test}.result"
     if result.exists():
         result.unlink()
-    subprocess.run(
+    _, cpu, wall = timed(
         ["make", "--no-print-directory", "-C", str(copy), "-f", str(ROOT / "Makefile"),
          f"build/test/{test}.result", "BUILD_JOBS=2"],
         stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, stdin=subprocess.DEVNULL)
     if not result.exists():
-        return "error", "runner wrote no result"
+        return "error", "runner wrote no result", cpu, wall
     status, kind, detail = result.read_text().rstrip("\n").split("\t", 2)
     detail = detail.replace("see build/", f"see {copy.relative_to(ROOT)}/build/")
-    return kind, detail
+    return kind, detail, cpu, wall
+
+
+def test_harness(copy, test):
+    """Top, sources and flags of a registered test, as the Makefile sets them."""
+    show = "show-test-%: ; @printf '%s\\n' '$($*_TOP)' '$($*_SRCS)' '$($*_FLAGS)'"
+    output = subprocess.run(
+        ["make", "--no-print-directory", "-C", str(copy), "-f", str(ROOT / "Makefile"),
+         "--eval", show, f"show-test-{test}"],
+        capture_output=True, text=True, stdin=subprocess.DEVNULL).stdout.split("\n")
+    return output[0], output[1].split(), output[2].split()
+
+
+def check_mutant(row):
+    """Apply one row to a copy and elaborate its test's harness, without running."""
+    copy = make_copy(row["id"])
+    problem = apply_mutant(copy, row)
+    if problem:
+        return row["id"], "error", problem, 0.0, 0.0
+    top, sources, flags = test_harness(copy, row["test"])
+    if not top or not sources:
+        return row["id"], "error", f"no test named {row['test']}", 0.0, 0.0
+    options = ["-Irtl"] + (["-Idv/include"] if (ROOT / "dv/include").is_dir() else [])
+    options += [flag for flag in flags if flag[:2] in ("-G", "-D")]
+    log = copy / "check.log"
+    with log.open("w") as output:
+        code, cpu, wall = timed(["slang", *options, "--top", top, *sources], cwd=copy,
+                                stdout=output, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL)
+    if code != 0:
+        return row["id"], "error", f"does not build, see {log.relative_to(ROOT)}", cpu, wall
+    return row["id"], "builds", f"{row['old']} to {row['new']} applies", cpu, wall
 
 
 def run_mutant(row):
     copy = make_copy(row["id"])
     problem = apply_mutant(copy, row)
     if problem:
-        return row["id"], "error", problem
-    kind, detail = run_test(copy, row["test"])
+        return row["id"], "error", problem, 0.0, 0.0
+    kind, detail, cpu, wall = run_test(copy, row["test"])
     if kind == "pass" and row["id"] in EQUIVALENT_IDS:
-        proof = subprocess.run(
-            [sys.executable, str(ROOT / "scripts/mutant_equiv.py"), str(copy), row["unit"],
-             row["file"]], cwd=ROOT, capture_output=True, text=True)
-        if proof.returncode == 0:
-            return row["id"], "equivalent", proof.stdout.strip()
-        return row["id"], "survived", "equivalence proof failed: " + proof.stdout.strip()
+        start = time.monotonic()
+        with (copy / "equiv.out").open("w+") as output:
+            code, proof_cpu, _ = timed(
+                [sys.executable, str(ROOT / "scripts/mutant_equiv.py"), str(copy),
+                 row["unit"], row["file"]],
+                cwd=ROOT, stdout=output, stderr=subprocess.STDOUT, text=True)
+            output.seek(0)
+            verdict = output.read().strip()
+        cpu += proof_cpu
+        wall += time.monotonic() - start
+        if code == 0:
+            return row["id"], "equivalent", verdict, cpu, wall
+        return row["id"], "survived", "equivalence proof failed: " + verdict, cpu, wall
     if kind == "pass":
-        return row["id"], "survived", detail
+        return row["id"], "survived", detail, cpu, wall
     if kind == "checks":
-        return row["id"], "killed", detail
-    return row["id"], "error", detail
+        return row["id"], "killed", detail, cpu, wall
+    return row["id"], "error", detail, cpu, wall
+
+
+def select_rows(rows):
+    """Rows named by MUTANT_IDS (or all), else those in mutants/ci_rows.txt, else
+    those of the units in mutants/ci_units.txt; the source is returned for the log."""
+    wanted = os.environ.get("MUTANT_IDS", "").replace(",", " ").split()
+    if wanted == ["all"]:
+        return rows, "every row"
+    if wanted:
+        unknown = sorted(set(wanted) - {row["id"] for row in rows})
+        if unknown:
+            sys.exit(f"mutants: MUTANT_IDS names rows not in the table: {' '.join(unknown)}")
+        return [row for row in rows if row["id"] in wanted], "MUTANT_IDS"
+    listed = set()
+    for text in data_lines(CI_ROWS):
+        listed.update(text.split())
+    if listed:
+        unknown = sorted(listed - {row["id"] for row in rows})
+        if unknown:
+            sys.exit(f"mutants: {CI_ROWS.name} names rows not in the table: "
+                     f"{' '.join(unknown)}")
+        return [row for row in rows if row["id"] in listed], CI_ROWS.name
+    units = set()
+    for text in data_lines(CI_UNITS):
+        units.update(text.split())
+    return [row for row in rows if row["unit"] in units], CI_UNITS.name
 
 
 def main():
     rows = read_table()
     waivers = read_waivers()
     EQUIVALENT_IDS.update(read_waivers(EQUIVALENT))
-    units = set()
-    for text in data_lines(CI_UNITS):
-        units.update(text.split())
-
     if len(waivers) > MAX_WAIVERS:
         print(f"FAIL  mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
         return 1
@@ -136,49 +209,61 @@ def main():
         print(f"FAIL  mutants: waivers name rows not in the table: {' '.join(unknown)}")
         return 1
 
-    selected = [row for row in rows if row["unit"] in units]
-    if not units:
-        print("mutants: no units listed in mutants/ci_units.txt yet, nothing to run")
-        return 0
+    selected, source = select_rows(rows)
     if not selected:
-        print("FAIL  mutants: the listed units have no rows in mutants/table.tsv")
-        return 1
+        print(f"mutants: no rows selected by {source} yet, nothing to run")
+        return 0
 
     WORK.mkdir(parents=True, exist_ok=True)
-    workers = max(1, (os.cpu_count() or 2) // 2)
-    tests = sorted({row["test"] for row in selected})
+    workers = int(os.environ.get("MUTANT_JOBS", 0)) or max(1, (os.cpu_count() or 2) // 2)
+    print(f"mutants: {len(selected)} rows from {source}, {workers} at a time")
+
+    # Apply and elaborate only, to see that rows build before they join the table
+    if "--check" in sys.argv[1:]:
+        with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+            checks = list(pool.map(check_mutant, selected))
+        for ident, outcome, detail, _, _ in checks:
+            print(f"{ident:<6} {outcome:<7} {detail}")
+        return 0 if all(outcome == "builds" for _, outcome, _, _, _ in checks) else 1
 
     # Each test must pass on the unchanged design, or its kills mean nothing
+    tests = sorted({row["test"] for row in selected})
     baseline_copy = make_copy("baseline")
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         results = pool.map(lambda test: run_test(baseline_copy, test), tests)
         baseline = dict(zip(tests, results))
-    broken = {test for test, (kind, _) in baseline.items() if kind != "pass"}
+    broken = {test for test, (kind, *_) in baseline.items() if kind != "pass"}
     for test in sorted(broken):
         print(f"FAIL  mutants: {test} fails without a mutant: {baseline[test][1]}")
+    for test in tests:
+        print(f"mutants: baseline {test:<22} {baseline[test][2]:7.0f} s CPU "
+              f"{baseline[test][3]:6.0f} s wall")
 
     runnable = [row for row in selected if row["test"] not in broken]
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        outcomes = {ident: (outcome, detail)
-                    for ident, outcome, detail in pool.map(run_mutant, runnable)}
+        outcomes = {ident: (outcome, detail, cpu, wall)
+                    for ident, outcome, detail, cpu, wall in pool.map(run_mutant, runnable)}
     for row in selected:
         if row["test"] in broken:
-            outcomes[row["id"]] = ("error", f"{row['test']} fails without a mutant")
+            outcomes[row["id"]] = ("error", f"{row['test']} fails without a mutant", 0.0, 0.0)
 
     # Summary
-    print(f"{'id':<6} {'unit':<18} {'kind':<8} {'test':<18} {'outcome':<9} detail")
+    print(f"{'id':<6} {'unit':<18} {'kind':<8} {'test':<18} {'outcome':<10} "
+          f"{'CPU s':>6} {'wall s':>6}  detail")
     counts = {"killed": 0, "survived": 0, "equivalent": 0, "waived": 0, "error": 0}
+    total_cpu = sum(result[2] for result in baseline.values())
     for row in selected:
-        outcome, detail = outcomes[row["id"]]
+        outcome, detail, cpu, wall = outcomes[row["id"]]
         if outcome == "survived" and row["id"] in waivers:
             outcome, detail = "waived", waivers[row["id"]]
         counts[outcome] += 1
+        total_cpu += cpu
         print(f"{row['id']:<6} {row['unit']:<18} {row['kind']:<8} {row['test']:<18} "
-              f"{outcome:<9} {detail}")
+              f"{outcome:<10} {cpu:6.0f} {wall:6.0f}  {detail}")
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
           f"{counts['equivalent']} proved equivalent, {counts['waived']} waived, "
           f"{counts['error']} errors "
-          f"of {len(selected)} rows")
+          f"of {len(selected)} rows, {total_cpu / 60:.1f} CPU minutes with the baselines")
     return 0 if counts["survived"] == 0 and counts["error"] == 0 and not broken else 1
 
 

@@ -12,7 +12,7 @@ SEED = "witney-lpm-mutants"
 
 # Unit (module file under rtl/) and the test that must catch its mutants.
 # Shared helpers go with the unit whose own test drives them hardest. The RAM
-# wrapper is left out because half of it only builds with the macros.
+# wrapper goes with its macro build, which runs the flop and the tiled shapes.
 UNIT_TESTS = {
     "wtn_arb": "arb_reduced",
     "wtn_bank": "top_smoke_reduced",
@@ -39,6 +39,7 @@ UNIT_TESTS = {
     "wtn_ovf_entry": "ovf_reduced",
     "wtn_ovf_level": "ovf_reduced",
     "wtn_popcount": "cmp_reduced",
+    "wtn_ram_sp": "ram_tiled",
     "wtn_sched": "top_smoke_reduced",
     "wtn_secded_dec": "secded",
     "wtn_secded_enc": "secded",
@@ -266,6 +267,77 @@ def candidates(path):
     return found
 
 
+def logic_lines(path):
+    """Lines holding code, without blank lines and comments."""
+    count = 0
+    in_block_comment = False
+    for line in path.read_text().split("\n"):
+        if in_block_comment:
+            if "*/" not in line:
+                continue
+            line = line[line.index("*/") + 2:]
+            in_block_comment = False
+        code = line.split("//")[0]
+        if "/*" in code:
+            in_block_comment = "*/" not in code[code.index("/*"):]
+            code = code[:code.index("/*")]
+        count += bool(code.strip())
+    return count
+
+
+def plan(units, rows, count, min_rows, min_lines, pools):
+    """Rows per unit and kind for a draw of count lines.
+
+    Every unit longer than min_lines first gets what it lacks of min_rows in the
+    whole table. The rest goes one row at a time to the unit furthest below its
+    share of the whole table by lines of logic. Half the rows are control.
+    """
+    size = {unit: logic_lines(Path(f"rtl/{unit}.v")) for unit in units}
+    existing = {unit: sum(fields[1] == unit for fields in rows) for unit in units}
+    available = {unit: len(pools[unit]["control"]) + len(pools[unit]["data"])
+                 for unit in units}
+    quota = {}
+    for unit in units:
+        long_file = len(Path(f"rtl/{unit}.v").read_text().splitlines()) > min_lines
+        lacking = max(0, min_rows - existing[unit]) if long_file else 0
+        quota[unit] = min(lacking, available[unit])
+    if sum(quota.values()) > count:
+        sys.exit(f"mutants_draw: {sum(quota.values())} rows are needed to give every "
+                 f"unit of more than {min_lines} lines {min_rows} rows, but {count} drawn")
+
+    total = len(rows) + count
+    while sum(quota.values()) < count:
+        open_units = [unit for unit in units if quota[unit] < available[unit]]
+        if not open_units:
+            break
+        unit = max(open_units, key=lambda name: (
+            total * size[name] / sum(size.values()) - existing[name] - quota[name],
+            size[name], name))
+        quota[unit] += 1
+
+    # Control and data rows: half of each unit's rows, then the odd rows to
+    # control in order of size until half the draw is control
+    kinds = {}
+    for unit in units:
+        control = min(quota[unit] // 2, len(pools[unit]["control"]))
+        data = min(quota[unit] - control, len(pools[unit]["data"]))
+        control = quota[unit] - data
+        kinds[unit] = {"control": control, "data": data}
+    order = sorted(units, key=lambda name: (-size[name], name))
+    for want, give in (("control", "data"), ("data", "control")):
+        for unit in order:
+            if sum(kinds[name]["control"] for name in units) == count // 2:
+                break
+            short = count // 2 - sum(kinds[name]["control"] for name in units)
+            if (want == "control") != (short > 0):
+                continue
+            if kinds[unit][give] > 0 and kinds[unit][want] < len(pools[unit][want]) and \
+                    kinds[unit][want] <= kinds[unit][give]:
+                kinds[unit][want] += 1
+                kinds[unit][give] -= 1
+    return kinds, size, existing
+
+
 def seeded_shuf(items, count, seed):
     """Pick count items with shuf, fed by a keyed stream so the draw repeats."""
     if count <= 0 or not items:
@@ -294,6 +366,14 @@ def main():
     parser.add_argument("--units", nargs="*", help="draw only from these units")
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--dry-run", action="store_true")
+    parser.add_argument("--per-unit", action="store_true",
+                        help="share the draw among the units by lines of logic, with at "
+                             "least --min-rows rows in the table for every unit longer "
+                             "than --min-lines lines")
+    parser.add_argument("--min-rows", type=int, default=2)
+    parser.add_argument("--min-lines", type=int, default=100)
+    parser.add_argument("--exclude", nargs="*", default=[],
+                        help="FILE:LINE of rows that left the table, never drawn again")
     options = parser.parse_args()
 
     units = options.units if options.units else sorted(UNIT_TESTS)
@@ -311,20 +391,36 @@ def main():
 
     # Candidate lines, sorted so the draw only depends on the sources
     pool = {"control": [], "data": []}
+    pools = {unit: {"control": [], "data": []} for unit in units}
     faults = {}
     for unit in units:
         path = Path(f"rtl/{unit}.v")
         for number, kind, line_faults in candidates(path):
             key = f"{path}:{number}"
-            if (str(path), str(number)) in taken:
+            if (str(path), str(number)) in taken or key in options.exclude:
                 continue
             pool[kind].append(key)
+            pools[unit][kind].append(key)
             faults[key] = (unit, kind, line_faults)
 
     control_count = options.count // 2
     data_count = options.count - control_count
-    drawn = seeded_shuf(sorted(pool["control"]), control_count, options.seed + "-control")
-    drawn += seeded_shuf(sorted(pool["data"]), data_count, options.seed + "-data")
+    if options.per_unit:
+        kinds, size, existing = plan(units, rows, options.count, options.min_rows,
+                                     options.min_lines, pools)
+        drawn = []
+        for unit in units:
+            for kind in ("control", "data"):
+                drawn += seeded_shuf(sorted(pools[unit][kind]), kinds[unit][kind],
+                                     f"{options.seed}-{unit}-{kind}")
+            if kinds[unit]["control"] or kinds[unit]["data"]:
+                print(f"mutants_draw: {unit:<15} {size[unit]:>4} lines of logic, "
+                      f"{existing[unit]} rows, drawing {kinds[unit]['control']} control "
+                      f"and {kinds[unit]['data']} data", file=sys.stderr)
+    else:
+        drawn = seeded_shuf(sorted(pool["control"]), control_count,
+                            options.seed + "-control")
+        drawn += seeded_shuf(sorted(pool["data"]), data_count, options.seed + "-data")
     if len(drawn) < options.count:
         print(f"mutants_draw: only {len(drawn)} candidate lines for {options.count} rows "
               f"({len(pool['control'])} control, {len(pool['data'])} data)",
