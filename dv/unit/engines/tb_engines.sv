@@ -2095,6 +2095,7 @@ module tb_engines;
     walk_dead_end(0, 8, 0, 4);
     walk_dead_end(0, 8, 1, 4);
     clear_routes();
+    half_poisoned_pairs();
 `else
     set_class(0, 1, 24, 24, 0, 3);
     set_class(1, 25, 32, 25, 4, 5);
@@ -2245,5 +2246,27 @@ module tb_engines;
       .mrsp_op    (mrsp_op),
       .walk_depth ('0)
   );
+
+  // Two-way IPv6 insert where every candidate pair has one poisoned way. The
+  // free way beside it is no place for the entry, so the route must spill to
+  // the overflow store and the poisoned slots must keep their words.
+  task automatic half_poisoned_pairs();
+    int c = 4;
+    logic [VRF_BITS-1:0] vrf = 3;
+    logic [ADDR_BITS-1:0] addr = mask_to(addr_top(1, 'h5, 4), 4);
+    int status;
+    clear_routes();
+    set_classes_off();
+    set_class(c, 1, 4, 4, 0, NUM_BANKS - 1);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int w = 0; w + 1 < WAYS; w += 2) put_poison(b, set_of(b, c, vrf, addr), w + b % 2);
+    end
+
+    route_command(OP_INSERT, 1, vrf, 4, addr, 6, status);
+    if (status != ST_OK || ovf_exact_index(1, vrf, 4, addr) < 0)
+      fail("two-way insert beside poisoned ways did not spill to the overflow store");
+    check_table();
+    clear_routes();
+  endtask
 
 endmodule
