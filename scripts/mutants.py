@@ -44,7 +44,20 @@ def read_table():
     return rows
 
 
-EQUIVALENT_IDS = set()
+# Rows proved equivalent: id to the miter options of the third column, if any
+EQUIVALENT_IDS = {}
+
+
+def read_equivalent(path=EQUIVALENT):
+    rows = {}
+    for text in data_lines(path):
+        fields = text.split("\t")
+        if fields[0] == "id":
+            continue
+        if len(fields) not in (2, 3) or not fields[1].strip():
+            sys.exit(f"mutants: an equivalent row needs an id and a reason: {text!r}")
+        rows[fields[0]] = fields[2].split() if len(fields) == 3 else []
+    return rows
 
 
 def read_waivers(path=WAIVERS):
@@ -97,6 +110,11 @@ def timed(command, **options):
             time.monotonic() - start)
 
 
+# One run identity for every test of this run, so the baselines that share a
+# build (the top-level tests) build it once
+RUN_ID = str(time.time_ns())
+
+
 def run_test(copy, test):
     """Run one test with the ordinary runner; return (kind, detail, CPU, wall)."""
     result = copy / "build/test" / f"{test}.result"
@@ -104,7 +122,7 @@ def run_test(copy, test):
         result.unlink()
     _, cpu, wall = timed(
         ["make", "--no-print-directory", "-C", str(copy), "-f", str(ROOT / "Makefile"),
-         f"build/test/{test}.result", "BUILD_JOBS=2"],
+         f"build/test/{test}.result", "BUILD_JOBS=2", f"TEST_RUN_ID={RUN_ID}"],
         stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, stdin=subprocess.DEVNULL)
     if not result.exists():
         return "error", "runner wrote no result", cpu, wall
@@ -155,7 +173,7 @@ def run_mutant(row):
         with (copy / "equiv.out").open("w+") as output:
             code, proof_cpu, _ = timed(
                 [sys.executable, str(ROOT / "scripts/mutant_equiv.py"), str(copy),
-                 row["unit"], row["file"]],
+                 row["unit"], row["file"], *EQUIVALENT_IDS[row["id"]]],
                 cwd=ROOT, stdout=output, stderr=subprocess.STDOUT, text=True)
             output.seek(0)
             verdict = output.read().strip()
@@ -200,7 +218,7 @@ def select_rows(rows):
 def main():
     rows = read_table()
     waivers = read_waivers()
-    EQUIVALENT_IDS.update(read_waivers(EQUIVALENT))
+    EQUIVALENT_IDS.update(read_equivalent())
     if len(waivers) > MAX_WAIVERS:
         print(f"FAIL  mutants: {len(waivers)} waivers, at most {MAX_WAIVERS} allowed")
         return 1
@@ -226,26 +244,28 @@ def main():
             print(f"{ident:<6} {outcome:<7} {detail}")
         return 0 if all(outcome == "builds" for _, outcome, _, _, _ in checks) else 1
 
-    # Each test must pass on the unchanged design, or its kills mean nothing
+    # Each test must also pass on the unchanged design, or its kills mean
+    # nothing. The baselines go first in the same pool, so it never idles.
     tests = sorted({row["test"] for row in selected})
     baseline_copy = make_copy("baseline")
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        results = pool.map(lambda test: run_test(baseline_copy, test), tests)
-        baseline = dict(zip(tests, results))
+        baseline_jobs = {test: pool.submit(run_test, baseline_copy, test) for test in tests}
+        mutant_jobs = [pool.submit(run_mutant, row) for row in selected]
+        baseline = {test: job.result() for test, job in baseline_jobs.items()}
+        outcomes = {}
+        for job in mutant_jobs:
+            ident, outcome, detail, cpu, wall = job.result()
+            outcomes[ident] = (outcome, detail, cpu, wall)
     broken = {test for test, (kind, *_) in baseline.items() if kind != "pass"}
     for test in sorted(broken):
         print(f"FAIL  mutants: {test} fails without a mutant: {baseline[test][1]}")
     for test in tests:
         print(f"mutants: baseline {test:<22} {baseline[test][2]:7.0f} s CPU "
               f"{baseline[test][3]:6.0f} s wall")
-
-    runnable = [row for row in selected if row["test"] not in broken]
-    with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        outcomes = {ident: (outcome, detail, cpu, wall)
-                    for ident, outcome, detail, cpu, wall in pool.map(run_mutant, runnable)}
     for row in selected:
         if row["test"] in broken:
-            outcomes[row["id"]] = ("error", f"{row['test']} fails without a mutant", 0.0, 0.0)
+            outcome, detail, cpu, wall = outcomes[row["id"]]
+            outcomes[row["id"]] = ("error", f"{row['test']} fails without a mutant", cpu, wall)
 
     # Summary
     print(f"{'id':<6} {'unit':<18} {'kind':<8} {'test':<18} {'outcome':<10} "
