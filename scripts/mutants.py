@@ -246,8 +246,13 @@ def main():
 
     # Each test must also pass on the unchanged design, or its kills mean
     # nothing. The baselines go first in the same pool, so it never idles.
+    # MUTANT_BASELINE=0 skips them for a hand run just after the same tests
+    # passed on the same sources; CI always runs them.
     tests = sorted({row["test"] for row in selected})
-    baseline_copy = make_copy("baseline")
+    if os.environ.get("MUTANT_BASELINE", "1") == "0" and os.environ.get("CI") != "true":
+        print("mutants: baselines not run (MUTANT_BASELINE=0)")
+        tests = []
+    baseline_copy = make_copy("baseline") if tests else None
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         baseline_jobs = {test: pool.submit(run_test, baseline_copy, test) for test in tests}
         mutant_jobs = [pool.submit(run_mutant, row) for row in selected]
