@@ -272,6 +272,84 @@ The per-command bound of the specification is composed from sched_wait and
 engine_bound: every transaction of a command waits at most its engine's turn,
 and its maintenance cycles come at most 16 cycles apart.
 
+Mutants
+-------
+
+Each row of ``mutants/table.tsv`` is a deliberate test bug: one line of one
+unit changed by one operator, with the test that must catch it. ``make
+mutants`` applies each row to a copy of ``rtl/`` under ``build/mutants`` and
+runs that test on the copy, never on the product. A row is caught when its test
+fails a check or hits its cycle watchdog. A build error or a wall-clock time-out
+counts as an error, not a catch, and every test must first pass on the
+unchanged design.
+
+``scripts/mutants_draw.py`` lists the lines of each unit that one of its
+operators can change and splits them into control lines (conditions inside
+always blocks, and assignments to valid, ready, state, count and similar
+registers) and data lines. The operators are a swapped comparison or logic
+operator (``==`` and ``!=``, ``&&`` and ``||``, ``&`` and ``|``, ``+`` and
+``-``, ``>`` and ``>=``, ``<`` and ``<=``), a flipped one-bit constant, an
+inverted condition, and a complemented right side where no other operator
+fits. ``shuf`` picks the lines and then each line's operator from a random
+stream keyed by a fixed seed, so a draw repeats from the same sources.
+
+The first draw took 30 lines from all units pooled, half of them control
+lines (m01 to m30), and four rows followed the walk and the sequencer when
+they were split out of the insert engine (m31 to m34). The second draw
+(``--per-unit``, m35 to m64) shared 30 lines among the units. Every unit file
+of more than 100 lines first got the rows it lacked to hold two in the table,
+and the rest went to the units furthest below their share of the table by
+lines of logic, again half control. The RAM wrapper joined with its macro
+build (``ram_tiled``), which runs both the flop and the tiled shapes. Before
+the rows were committed, ``scripts/mutants.py --check`` applied each one and
+elaborated its test with slang.
+
+A row leaves the table only if it does not build or its line is gone, and a
+later draw only adds rows. When another change moves a line, its row follows
+the line. A row whose test does not catch it gets a new test case, or a
+SymbiYosys equivalence proof in ``mutants/equivalent.tsv``, or one of at most
+two waivers in ``mutants/waivers.tsv``.
+
+The runner takes its rows from ``MUTANT_IDS`` when it is set (``all`` for
+every row), else from ``mutants/ci_rows.txt``, else every row of the units in
+``mutants/ci_units.txt``. ``MUTANT_JOBS`` sets how many rows run at once
+(half the cores by default). For each row it prints the outcome with the CPU
+time of the build, the run and any proof, and the total with the baselines.
+``mutants/ci_rows.txt`` names the rows CI runs, one id per line, without
+touching the table.
+
+============ ==================================================================
+Outcome      Rows
+============ ==================================================================
+caught       m01 to m08, m10 to m16, m19 to m34 (as last run, not rerun with
+             the second draw), m35 to m53 except m50 below, m56 to m64
+new test     m50 (``engines``, a two-way IPv6 insert where each candidate pair
+             has one poisoned way)
+equivalent   m17, m54, m55, with the reasons and miter options in
+             ``mutants/equivalent.tsv``
+waived       m09, m18 (``mutants/waivers.tsv``)
+============ ==================================================================
+
+Two rows of the second draw first named a test that cannot see them. The
+four-way compare of m38 is only built with four ways, so m38 names
+``cmp_full``. m61 makes idle slots answer as maintenance responses.
+``top_smoke_reduced`` sends no commands and injects no errors, so the early
+answers the scrubber takes change nothing it checks, and m61 names
+``top_lookup_reduced``. The proofs for m54 and m55 run on the macro build of
+the default table at 256 words (four macros). For m54 the miter compares read
+data only in the cycle after a read, because the wrapper defines it only then
+and wtn_arb samples it there.
+
+A row's cost is nearly all the build of its test, because every row builds
+its own copy. Measured with the shared compiler cache on a busy machine, a
+row took about 0.5 CPU minutes on ``arb_reduced`` and ``ovf_reduced``, 1 on
+``cmp_reduced``, ``ram_tiled`` and ``secded``, 2 on ``ecc`` and ``csr``, 3 on
+``engines``, 1.5 on ``top_smoke_reduced``, 5 on ``cmp_full``, and 7 to 8 on
+``top_lookup_reduced`` and ``top_ecc_reduced``. A proof adds about 0.3 CPU
+minutes. CI runs the rows in ``mutants/ci_rows.txt``, which are all but the
+five on the longer top-level tests (m59 and m61 to m64). Those rows are run by
+hand with ``MUTANT_IDS``.
+
 Cover points
 ------------
 
