@@ -151,8 +151,8 @@ maintenance, so at least 15 of every 16 cycles accept a search under saturating
 offered load. While no search is waiting, maintenance uses every free cycle.
 
 Searches while disabled. A search accepted while STATUS.enabled is 0 returns a
-miss (hit 0, error 0) and reads no bank, because resident entries only have a
-meaning under the class layout that placed them. The enable is taken once,
+miss (hit 0, error 0) and reads neither a bank nor its default entry, because
+resident entries only have a meaning under the class layout that placed them. The enable is taken once,
 when the search is accepted, so a search accepted while disabled misses even
 if the engine is enabled before its result. A search accepted in the three
 cycles before CTRL.enable is cleared may also return a miss.
@@ -331,6 +331,30 @@ cycles for each of its maintenance cycles, and for DELETE and MODIFY 9 cycles
 per copy more for the response of its first read. A 256-copy INSERT during an
 unbroken flood of repairs can therefore take about 2.6 million cycles (8 ms).
 
+FLUSH_VRF sweeps the sets in order, one delete-engine transaction of two
+maintenance cycles at a time. In each set it reads every owned bank, clears
+the VRF's entries in one bank with a row write, and reads the set again, both
+to check the row it wrote and to find the next bank. A bank is written at
+most once per set, whatever the check read returns, so a set in which k banks
+hold entries of the VRF takes exactly k + 1 transactions. With n bank rows
+holding entries of the VRF when the flush starts (at most the number of bank
+copies of its routes), a flush is 2^SET_BITS + n + 5 transactions, the five
+being the raising and dropping of the flush register, the overflow flush and
+the two default writes. Each transaction is bounded like one copy of a
+DELETE, so under the same conditions as above:
+
+=============================================== ====================== ====================
+FLUSH_VRF                                       Full                   Reduced
+=============================================== ====================== ====================
+one set with k banks holding the VRF, from the  4,728 (k + 1)          760 (k + 1)
+request of its first read to its last operation
+whole command, tlast to completion              4,728 (4,101 + n) + 48 760 (13 + n) + 48
+worst case, every row of every bank holding it  329,243,784            22,088
+=============================================== ====================== ====================
+
+The worst case is about one second at 320 MHz and needs an unbroken flood of
+repairs for the whole flush.
+
 DELETE removes the route (every copy of it), MODIFY replaces its next hop
 (every copy). A /0 DELETE or MODIFY acts on the default entry. A default entry
 with an uncorrectable error counts as absent.
@@ -344,7 +368,9 @@ diagnosis and repair only.
 
 FLUSH_VRF removes every route of the header's VRF in both families, including
 both defaults. Searches in that VRF return a miss from the first cycle in which
-the flush is under way.
+the flush is under way. A bank row that does not read back clean after the
+flush has rewritten it is entered in the fault queue (see Hard faults) and the
+sweep goes on.
 
 Slot and entry formats
 ----------------------
@@ -598,9 +624,14 @@ known-poison list. A report whose errors are all on known-poison slots is
 ignored. While the fault queue or the known-poison list is full, a report
 whose errors are all uncorrectable is ignored too, and FAULT_STAT counts the
 loss, so that a later search or scrub reports the slot again once there is
-room. WRITE_SLOT to a listed slot, or any write of a listed default entry,
-removes it from the list. Repair never rewrites a poisoned slot with fresh
-check bits, and an update never places an entry in one.
+room. A slot found bad by a flush's check read (see Hard faults) is entered in
+the fault queue and the list in the same way, even when it is correctable. A
+write that gives a listed slot fresh check bits removes it from the list, and
+so does any write of a listed default entry. WRITE_SLOT always does so, and
+an update does so when it rewrites a correctable listed slot. Repair never
+gives a listed slot fresh check bits. It writes such a slot back as its raw
+code word and makes no write at all when the row's only errors are on listed
+slots. An update never places an entry in an uncorrectable slot.
 
 The scrubber reads one set of every bank, and both default entries of the VRF
 with the same number as the set, once per tick. Ticks come every SCRUB_RATE
@@ -624,6 +655,53 @@ A clearing or init sweep rewrites every row, so it clears the owed count and
 no tick is owed while it runs. Writing SCRUB_RATE to 0 stops the ticks and
 clears the owed count, and a new nonzero rate gives its first tick at once.
 
+Hard faults
+~~~~~~~~~~~
+
+A slot with a stuck bit reads wrong after every write: one stuck bit reads as
+a single-bit error and two as a double-bit error. A stuck bit that agrees with
+the written data reads clean until data that disagrees is written. Every read
+of a stuck slot is treated like a read that found a fresh error, so the rules
+above still hold. A search gets corrected data or ignores the slot, and sets
+the error flag either way. No request waits on a stuck slot, and every command
+keeps its stated bound.
+
+=============== ===========================================================
+Requester       What it does with a stuck slot
+=============== ===========================================================
+search, scrub   reports the row like any error; one stuck bit is reported
+                again at every read after its repair
+repair          one stuck bit: rewrites the row once per report, as for a
+                fresh flip; two: enters the slot in the fault queue and the
+                known-poison list, after which its reports are ignored
+INSERT, walk    a slot with one stuck bit that decodes as empty is free and
+                takes an entry, which then reads back corrected; a victim
+                with one stuck bit moves with its corrected data; a slot that
+                reads uncorrectable is never free and never moved
+DELETE, MODIFY  find and rewrite an entry with one stuck bit as usual; an
+                entry on an uncorrectable slot does not match and counts as
+                absent; each bank is written at most once per copy
+FLUSH_VRF       writes each bank at most once per set and checks the row with
+                its next read of the set; a way that it wrote with fresh
+                check bits and that reads back with an error, or still as a
+                valid entry, goes to the fault queue and the known-poison list
+=============== ===========================================================
+
+Repair cannot tell a stuck bit from a fresh flip, so it does not enter a
+correctable slot in the fault queue. A stuck row holds one place in its repair
+queue, and the queues are served in turn, so it costs at most one repair per
+report and every other row keeps its 4,096-cycle bound. A stuck bit in a row
+that searches read often does keep repair busy, and commands then run at the
+flood figures of Commands. A flush check is the one place where a correctable
+slot enters the fault queue, and from then on its reports are ignored until
+an update gives it fresh check bits. A flip injected into a slot in the few
+cycles between a flush's write and its check read is taken for a stuck bit.
+
+An entry written over a stuck slot that then reads uncorrectable (a walk
+moving a victim onto two stuck bits that agreed with the empty slot, for
+example) is lost as after any double-bit error. Searches that read it set the
+error flag, and repair enters the slot in the fault queue.
+
 Where requests meet
 -------------------
 
@@ -636,7 +714,8 @@ s_axil default write and /0 command both use maintenance cycles; the order is fr
                                    and each is applied whole
 two s_axil default accesses        the second is refused (SLVERR) while the first
                                    is busy
-counter read while it moves        the read returns the value of one cycle of the read
+counter read while it moves        the read returns the value of one cycle of the
+                                   read
 class write while enabled or busy  refused with SLVERR
 CTRL.enable cleared mid-command    the command completes normally, later ones
                                    complete DISABLED
