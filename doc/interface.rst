@@ -710,7 +710,7 @@ Requests                           Outcome
 ================================== =================================================
 search and a write of its row      decided by cycle order; the search sees the row
                                    before or after the write, never a mix
-s_axil default write and /0 command both use maintenance cycles; the order is free
+s_axil default write, /0 command   both use maintenance cycles; the order is free
                                    and each is applied whole
 two s_axil default accesses        the second is refused (SLVERR) while the first
                                    is busy
