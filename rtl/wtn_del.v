@@ -5,7 +5,9 @@
 // entry if copy 0 found one. Slot reads and writes go straight to one bank row
 // or overflow entry. A flush raises the flush register, sweeps every set of
 // every bank clearing the VRF's entries, then clears its overflow entries and
-// both defaults before dropping the register.
+// both defaults before dropping the register. Each set is read again after
+// every row write, which checks that row and finds the next bank; a bank is
+// written once per set, and a row that reads back wrong goes to the fault queue.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_del #(
@@ -42,6 +44,10 @@ module wtn_del #(
     del_rd_check,
     del_rd_err,
     del_rd_prefix,
+    del_fault_valid,
+    del_fault_bank,
+    del_fault_set,
+    del_fault_ways,
     del_mq_valid,
     del_mq_ready,
     del_mq_last,
@@ -105,6 +111,10 @@ module wtn_del #(
   output reg [SLOT_CHECK_BITS-1:0] del_rd_check;
   output reg [1:0] del_rd_err;
   output reg [ADDR_BITS-1:0] del_rd_prefix;
+  output reg del_fault_valid;
+  output reg [BANK_BITS-1:0] del_fault_bank;
+  output reg [SET_BITS-1:0] del_fault_set;
+  output reg [WAYS-1:0] del_fault_ways;
 
   output del_mq_valid;
   input del_mq_ready;
@@ -124,6 +134,12 @@ module wtn_del #(
   reg found_reg;
   reg ovf_done_reg;
   reg [3:0] status_reg;
+
+  // Flush row written in the last transaction, checked by the next read
+  reg wrote_reg;
+  reg [BANK_BITS-1:0] wrote_bank_reg;
+  reg [WAYS-1:0] wrote_raw_reg;
+  reg [WAYS-1:0] wrote_clear_reg;
 
   // Command and class
   reg [3:0] op_reg;
@@ -404,6 +420,7 @@ module wtn_del #(
   reg [NUM_BANKS-1:0] plan_skip;
   reg plan_found;
   reg plan_ovf_done;
+  reg plan_wrote;
   reg copy_done;
 
   always @* begin
@@ -429,6 +446,7 @@ module wtn_del #(
     plan_skip = skip_reg;
     plan_found = found_reg;
     plan_ovf_done = ovf_done_reg;
+    plan_wrote = wrote_reg;
     copy_done = 1'b0;
 
     case (step_reg)
@@ -535,8 +553,10 @@ module wtn_del #(
         plan_status = ST_OK;
       end
 
+      // A set is left once a read finds no bank left to clear
       STEP_FLUSH_SET, STEP_FLUSH_WROTE: begin
-        if ((step_reg == STEP_FLUSH_WROTE) && !more_reg) begin
+        if ((step_reg == STEP_FLUSH_WROTE) && !wrote_reg) begin
+          plan_skip = {NUM_BANKS{1'b0}};
           if (sweep_set_reg == {SET_BITS{1'b1}}) begin
             plan_op   = MOP_OVF_FLUSH;
             plan_step = STEP_FLUSH_DEF0;
@@ -554,13 +574,17 @@ module wtn_del #(
         plan_mask  = {NUM_BANKS{1'b1}};
         plan_set   = plan_sweep_set;
         plan_mode  = PICK_VRF;
-        plan_scope = owned_reg;
+        plan_scope = owned_reg & ~plan_skip;
       end
 
+      // Banks already written in this set are out of scope, so a row that
+      // does not take its write cannot hold the sweep
       STEP_FLUSH_ROW: begin
-        plan_step = STEP_FLUSH_WROTE;
+        plan_step  = STEP_FLUSH_WROTE;
+        plan_wrote = pick_valid_reg;
         if (pick_valid_reg) begin
           plan_op = MOP_WRITE_ROW;
+          plan_skip[pick_bank_reg] = 1'b1;
         end
       end
 
@@ -598,6 +622,45 @@ module wtn_del #(
         plan_step = STEP_KEY;
       end
     end
+  end
+
+  // Check of the flush row written last: every way written with fresh check
+  // bits must read clean, and a cleared way must read empty
+  reg [WAYS-1:0] check_bad;
+  reg [1:0] check_err;
+  reg check_valid_bit;
+  integer check_bank;
+  integer check_way;
+
+  always @* begin
+    check_bad = {WAYS{1'b0}};
+    check_err = ERR_NONE;
+    check_valid_bit = 1'b0;
+    for (check_bank = 0; check_bank < NUM_BANKS; check_bank = check_bank + 1) begin
+      if ((wrote_bank_reg == check_bank[BANK_BITS-1:0]) && mrsp_data[MR_READ_LSB+check_bank]) begin
+        for (check_way = 0; check_way < WAYS; check_way = check_way + 1) begin
+          check_err = mrsp_data[(check_bank*WAYS+check_way)*MR_WAY_BITS+MR_WAY_ERR_LSB+:2];
+          check_valid_bit =
+              mrsp_data[(check_bank*WAYS+check_way)*MR_WAY_BITS+MR_WAY_DATA_LSB+SLOT_VALID_BIT];
+          check_bad[check_way] = !wrote_raw_reg[check_way] &&
+              ((check_err != ERR_NONE) || (wrote_clear_reg[check_way] && check_valid_bit));
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      del_fault_valid <= 1'b0;
+    end else begin
+      del_fault_valid <= response && (step_reg == STEP_FLUSH_ROW) && wrote_reg && (|check_bad);
+    end
+  end
+
+  always @(posedge clk) begin
+    del_fault_bank <= wrote_bank_reg;
+    del_fault_set  <= sweep_set_reg;
+    del_fault_ways <= check_bad;
   end
 
   // Operation sequence
@@ -672,6 +735,7 @@ module wtn_del #(
       found_reg <= 1'b0;
       ovf_done_reg <= 1'b0;
       status_reg <= ST_OK;
+      wrote_reg <= 1'b0;
     end
 
     if (decode) begin
@@ -691,6 +755,12 @@ module wtn_del #(
       found_reg <= plan_found;
       ovf_done_reg <= plan_ovf_done;
       status_reg <= plan_status;
+      wrote_reg <= plan_wrote;
+      if (step_reg == STEP_FLUSH_ROW) begin
+        wrote_bank_reg  <= pick_bank_reg;
+        wrote_raw_reg   <= write_raw;
+        wrote_clear_reg <= pick_clear_reg;
+      end
       pick_mode_reg <= plan_mode;
       pick_scope_reg <= plan_scope;
       mq_op_reg <= plan_op;

@@ -4,8 +4,9 @@
 // set as one back-to-back transaction. Error reports from searches and scrub
 // reads enter a repair queue per bank plus one for the default table, and
 // one queued row at a time is re-read and written back with its correctable
-// slots re-encoded. Uncorrectable slots go to the fault queue and the
-// known-poison list. The scrubber reads one set of every bank per tick, owing
+// slots re-encoded. Uncorrectable slots, and slots that a flush found bad
+// after rewriting them, go to the fault queue and the known-poison list. The
+// scrubber reads one set of every bank per tick, owing
 // ticks it cannot serve at once and taking turns with repair to catch up.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
@@ -37,6 +38,10 @@ module wtn_ecc #(
     def_rpt_valid,
     def_rpt_vrf,
     def_rpt_err,
+    check_fault_valid,
+    check_fault_bank,
+    check_fault_set,
+    check_fault_ways,
     s3_valid,
     s3_search,
     s3_op,
@@ -105,6 +110,10 @@ module wtn_ecc #(
   input [1:0] def_rpt_valid;
   input [VRF_BITS-1:0] def_rpt_vrf;
   input [3:0] def_rpt_err;
+  input check_fault_valid;
+  input [BANK_BITS-1:0] check_fault_bank;
+  input [SET_BITS-1:0] check_fault_set;
+  input [WAYS-1:0] check_fault_ways;
   input s3_valid;
   input s3_search;
   input [MOP_BITS-1:0] s3_op;
@@ -180,6 +189,11 @@ module wtn_ecc #(
   reg [FBANK_BITS-1:0] add_bank_reg;
   reg [SET_BITS-1:0] add_set_reg;
 
+  // Flush check faults waiting for the feed above
+  reg [WAYS-1:0] check_ways_reg;
+  reg [BANK_BITS-1:0] check_bank_reg;
+  reg [SET_BITS-1:0] check_set_reg;
+
   // Scrub
   reg [31:0] scrub_timer_reg;
   reg [OWED_BITS-1:0] scrub_owed_reg;
@@ -238,6 +252,9 @@ module wtn_ecc #(
   reg [WAYS-1:0] rsp_corr;
   reg [WAYS-1:0] rsp_unc;
   reg [WAYS-1:0] rsp_valid_bits;
+  reg [WAYS-1:0] rsp_listed;
+  reg [FBANK_BITS-1:0] check_fault_bank_wide;
+  wire check_feed;
   wire rsp_ok;
   wire [1:0] rsp_def_err;
   integer head_index;
@@ -470,9 +487,11 @@ module wtn_ecc #(
 
   always @* begin
     rsp_ways = {WAYS * MR_WAY_BITS{1'b0}};
+    rsp_listed = {WAYS{1'b0}};
     for (rsp_bank = 0; rsp_bank < NUM_BANKS; rsp_bank = rsp_bank + 1) begin
       if (cur_bank_reg == rsp_bank[BANK_BITS-1:0]) begin
-        rsp_ways = mrsp_data[rsp_bank*WAYS*MR_WAY_BITS+:WAYS*MR_WAY_BITS];
+        rsp_ways   = mrsp_data[rsp_bank*WAYS*MR_WAY_BITS+:WAYS*MR_WAY_BITS];
+        rsp_listed = poison_hit[rsp_bank*WAYS+:WAYS];
       end
     end
     for (rsp_way = 0; rsp_way < WAYS; rsp_way = rsp_way + 1) begin
@@ -488,6 +507,8 @@ module wtn_ecc #(
     rsp_vrf_set[VRF_BITS-1:0] = cur_def_reg[VRF_BITS-1:0];
     cur_fault_bank = {FBANK_BITS{1'b0}};
     cur_fault_bank[BANK_BITS-1:0] = cur_bank_reg;
+    check_fault_bank_wide = {FBANK_BITS{1'b0}};
+    check_fault_bank_wide[BANK_BITS-1:0] = check_bank_reg;
     if (cur_is_def_reg) begin
       cur_fault_bank = NUM_BANKS[FBANK_BITS-1:0] +
                        {{(FBANK_BITS - 1) {1'b0}}, cur_def_reg[VRF_BITS]};
@@ -498,6 +519,7 @@ module wtn_ecc #(
   assign scrub_tick = (scrub_rate != 32'd0) && (scrub_timer_reg == 32'd0);
   assign scrub_issue = (state_reg == ST_SCRUB) && handshake;
   assign scrub_owed = (scrub_owed_reg != {OWED_BITS{1'b0}});
+  assign check_feed = (|check_ways_reg) && !(|add_ways_reg) && (state_reg != ST_WAIT);
   assign repair_wanted = |queue_head_valid;
   assign sweep_start = (state_reg == ST_IDLE) && clear_pending_reg && !(|add_ways_reg);
   assign repair_start  = (state_reg == ST_IDLE) && !clear_pending_reg && !(|add_ways_reg) &&
@@ -532,6 +554,7 @@ module wtn_ecc #(
       wait_reg          <= 3'd0;
       last_queue_reg    <= {QUEUE_BITS{1'b0}};
       add_ways_reg      <= {WAYS{1'b0}};
+      check_ways_reg    <= {WAYS{1'b0}};
       scrub_timer_reg   <= 32'd0;
       scrub_owed_reg    <= {OWED_BITS{1'b0}};
       scrub_last_reg    <= 1'b0;
@@ -559,9 +582,22 @@ module wtn_ecc #(
         end
       end
 
-      // Fault queue feed, one slot per cycle
+      // Fault queue feed, one slot per cycle. A flush check fault waits
+      // while a repair read is out, whose end loads the feed itself.
       if (|add_ways_reg) begin
         add_ways_reg <= add_ways_reg & ~add_pick;
+      end else if (check_feed) begin
+        add_ways_reg <= check_ways_reg;
+        add_bank_reg <= check_fault_bank_wide;
+        add_set_reg  <= check_set_reg;
+      end
+
+      if (check_fault_valid) begin
+        check_ways_reg <= check_fault_ways;
+        check_bank_reg <= check_fault_bank;
+        check_set_reg  <= check_fault_set;
+      end else if (check_feed) begin
+        check_ways_reg <= {WAYS{1'b0}};
       end
 
       // Scrub ticks owed. A tick that finds the count at its limit is lost,
@@ -683,7 +719,7 @@ module wtn_ecc #(
               end
               add_set_reg <= rsp_vrf_set;
             end else begin
-              if (rsp_ok && (|rsp_corr)) begin
+              if (rsp_ok && (|(rsp_corr & ~rsp_listed))) begin
                 req_op_reg <= MOP_WRITE_ROW;
               end
               if (rsp_ok) begin
@@ -730,7 +766,7 @@ module wtn_ecc #(
   always @(posedge clk) begin
     if (state_reg == ST_WAIT && wait_reg == 3'd0) begin
       row_reg       <= rsp_row;
-      raw_reg       <= rsp_unc;
+      raw_reg       <= rsp_unc | rsp_listed;
       old_valid_reg <= rsp_valid_bits;
       def_valid_reg <= mrsp_data[MR_DEF_VALID];
       def_nh_reg    <= mrsp_data[MR_DEF_NH_LSB+:NH_BITS];

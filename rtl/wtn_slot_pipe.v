@@ -59,6 +59,7 @@ module wtn_slot_pipe #(
     s3_written_bank,
     s3_written_set,
     s3_class_tag,
+    s3_enabled,
     s5_valid,
     s5_search,
     s5_op,
@@ -131,6 +132,7 @@ module wtn_slot_pipe #(
   output reg [BANK_BITS-1:0] s3_written_bank;
   output reg [SET_BITS-1:0] s3_written_set;
   input wire [CLASS_TAG_BITS-1:0] s3_class_tag;
+  output reg s3_enabled;
 
   // Stage 5, to wtn_cmp
   output reg s5_valid;
@@ -188,7 +190,6 @@ module wtn_slot_pipe #(
 
   reg [AGENT_BITS-1:0] s3_agent;
   reg [SEARCH_TAG_BITS-1:0] s3_tag;
-  reg s3_enabled;
 
   reg s4_valid;
   reg s4_search;

@@ -170,6 +170,10 @@ module wtn_top #(
   wire [SLOT_CHECK_BITS-1:0] del_rd_check;
   wire [1:0] del_rd_err;
   wire [ADDR_BITS-1:0] del_rd_prefix;
+  wire del_fault_valid;
+  wire [BANK_BITS-1:0] del_fault_bank;
+  wire [SET_BITS-1:0] del_fault_set;
+  wire [WAYS-1:0] del_fault_ways;
 
   // Slot issue
   wire issue_search;
@@ -242,6 +246,7 @@ module wtn_top #(
 
   wire s3_valid;
   wire s3_search;
+  wire s3_enabled;
   wire [MOP_BITS-1:0] s3_op;
   wire s3_family;
   wire [VRF_BITS-1:0] s3_vrf;
@@ -331,6 +336,7 @@ module wtn_top #(
       .s3_written_bank(s3_written_bank),
       .s3_written_set (s3_written_set),
       .s3_class_tag   (s3_class_tag),
+      .s3_enabled     (s3_enabled),
       .s5_valid       (s5_valid),
       .s5_search      (s5_search),
       .s5_op          (s5_op),
@@ -536,6 +542,10 @@ module wtn_top #(
   wire s3_by_set = !s3_search && (s3_op == MOP_INIT_ROW || s3_op == MOP_READ_SETS);
   wire [VRF_BITS-1:0] s3_table_vrf;
 
+  // A search taken while disabled leaves the default table alone, so it
+  // cannot pick up an error flag there
+  wire s3_table_valid = s3_valid && (s3_enabled || !s3_search);
+
   generate
     if (VRF_BITS > SET_BITS) begin : g_vrf_wide
       assign s3_table_vrf = s3_by_set ? {{(VRF_BITS - SET_BITS) {1'b0}}, s3_first_set} : s3_vrf;
@@ -557,7 +567,7 @@ module wtn_top #(
   ) u_arb (
       .clk           (clk),
       .rst_n         (rst_n),
-      .s3_valid      (s3_valid),
+      .s3_valid      (s3_table_valid),
       .s3_search     (s3_search),
       .s3_op         (s3_op),
       .s3_family     (s3_family),
@@ -847,6 +857,10 @@ module wtn_top #(
       .del_rd_check   (del_rd_check),
       .del_rd_err     (del_rd_err),
       .del_rd_prefix  (del_rd_prefix),
+      .del_fault_valid(del_fault_valid),
+      .del_fault_bank (del_fault_bank),
+      .del_fault_set  (del_fault_set),
+      .del_fault_ways (del_fault_ways),
       .del_mq_valid   (del_mq_valid),
       .del_mq_ready   (del_mq_ready),
       .del_mq_last    (del_mq_last),
@@ -878,6 +892,10 @@ module wtn_top #(
       .def_rpt_valid (def_rpt_valid),
       .def_rpt_vrf   (def_rpt_vrf),
       .def_rpt_err   (def_rpt_err),
+      .check_fault_valid(del_fault_valid),
+      .check_fault_bank (del_fault_bank),
+      .check_fault_set  (del_fault_set),
+      .check_fault_ways (del_fault_ways),
       .mrsp_valid    (mrsp_valid),
       .mrsp_agent    (mrsp_agent),
       .mrsp_op       (mrsp_op),

@@ -138,3 +138,15 @@ bind wtn_ecc_fault wtn_ecc_fault_chk #(
     .FAULT_ENTRIES (FAULT_DEPTH),
     .POISON_ENTRIES(POISON_DEPTH)
 ) u_fault_chk (.*);
+
+bind wtn_del wtn_flush_chk #(
+    .NUM_BANKS   (NUM_BANKS),
+    .SET_BITS    (SET_BITS),
+    .WAYS        (WAYS),
+    .V4_BITS     (V4_BITS),
+    .V6_BITS     (V6_BITS),
+    .VRF_BITS    (VRF_BITS),
+    .NH_BITS     (NH_BITS),
+    .OVF_DEPTH   (OVF_DEPTH),
+    .REPAIR_DEPTH(REPAIR_DEPTH)
+) u_flush_chk (.*);

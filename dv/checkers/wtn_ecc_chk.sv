@@ -39,7 +39,10 @@ module wtn_ecc_chk #(
     input logic [         1:0] def_lost,
     input logic [         1:0] def_push,
     input logic [         1:0] def_dup,
-    input logic [         1:0] def_drop
+    input logic [         1:0] def_drop,
+    input logic                check_fault_valid,
+    input logic [    WAYS-1:0] check_ways_reg,
+    input logic                check_feed
 );
 
   `include "wtn_defs.vh"
@@ -50,6 +53,12 @@ module wtn_ecc_chk #(
   localparam int DEF_QUEUE = NUM_BANKS;
 
   wire scrub_counting = scrub_rate != 32'd0 && !sweeping_reg;
+
+  // A flush check fault never lands on one still waiting for the fault queue
+  // feed, since flush check reads are at least ten cycles apart
+  check_fault_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_fault_valid |-> !(|check_ways_reg) || check_feed);
 
   // Scrub ticks owed: every tick is counted below the limit, only a read takes one
   owed_tick_counted :

@@ -73,6 +73,10 @@ module tb_ecc #(
   logic clear_req = 1'b0;
   logic [31:0] scrub_rate = 32'd0;
   logic fault_pop = 1'b0;
+  logic check_fault_valid = 1'b0;
+  logic [BANK_BITS-1:0] check_fault_bank = '0;
+  logic [SET_BITS-1:0] check_fault_set = '0;
+  logic [WAYS-1:0] check_fault_ways = '0;
   logic init_done;
   logic sweeping;
   logic fault_valid;
@@ -115,6 +119,10 @@ module tb_ecc #(
       .def_rpt_valid (def_rpt_valid),
       .def_rpt_vrf   (def_rpt_vrf),
       .def_rpt_err   (def_rpt_err),
+      .check_fault_valid(check_fault_valid),
+      .check_fault_bank (check_fault_bank),
+      .check_fault_set  (check_fault_set),
+      .check_fault_ways (check_fault_ways),
       .s3_valid      (s3_valid),
       .s3_search     (s3_search),
       .s3_op         (s3_op),
@@ -160,6 +168,14 @@ module tb_ecc #(
   int repair_reads[string];
   int repair_writes[string];
   int first_report[string];
+
+  // Slots that stay correctable after every write, and those in the poison list
+  bit stuck[string];
+  bit listed[string];
+
+  function automatic string way_key(int bank, int set, int way);
+    return $sformatf("bank %0d set %0d way %0d", bank, set, way);
+  endfunction
   int worst_repair = 0;
   int worst_def_repair = 0;
   int def_writes = 0;
@@ -361,11 +377,14 @@ module tb_ecc #(
                 "old_valid of %s way %0d", row_key(bank, set), way));
           if (slot.data[MQ_RAW_LSB+way]) begin
             check(
-                mem_err[bank][set][way] == ERR_UNC && word === {mem_check[bank][set][way],
-                  mem_data[bank][set][way]},
+                (mem_err[bank][set][way] == ERR_UNC || listed.exists(way_key(bank, set, way))) &&
+                  word === {mem_check[bank][set][way], mem_data[bank][set][way]},
                 $sformatf(
                 "raw write of %s way %0d is not the poisoned word", row_key(bank, set), way));
           end else begin
+            if (slot.agent == AGENT_ECC)
+              check(!listed.exists(way_key(bank, set, way)), $sformatf(
+                    "repair gave listed %s fresh check bits", way_key(bank, set, way)));
             if (slot.agent == AGENT_ECC) begin
               check(mem_err[bank][set][way] != ERR_UNC && word[63:0] === mem_data[bank][set][way],
                     $sformatf("repair of %s way %0d writes wrong data", row_key(bank, set), way));
@@ -373,7 +392,8 @@ module tb_ecc #(
             if (slot.agent != AGENT_ECC) first_report.delete(row_key(bank, set));
             mem_data[bank][set][way]  = word[63:0];
             mem_check[bank][set][way] = '0;
-            mem_err[bank][set][way]   = ERR_NONE;
+            mem_err[bank][set][way]   = stuck.exists(way_key(bank, set, way)) ? ERR_CORR : ERR_NONE;
+            listed.delete(way_key(bank, set, way));
           end
         end
       end
@@ -1464,6 +1484,73 @@ module tb_ecc #(
     wait_idle(20);
   endtask
 
+  // A slot the flush check found bad: it enters the fault queue and the poison
+  // list although it is correctable, its reports are then ignored, and repair
+  // of a fresh flip beside it keeps it as its raw word
+  task automatic test_check_fault();
+    int bank = NUM_BANKS - 1;
+    int set = 5 % SETS;
+    string key = way_key(bank, set, 1);
+
+    // A clearing sweep empties the poison list left by the cases before
+    @(negedge clk);
+    clear_req = 1'b1;
+    @(negedge clk);
+    clear_req = 1'b0;
+    step(2);
+    while (sweeping) @(negedge clk);
+    while (fault_count != 0) pop_fault();
+
+    repair_reads.delete();
+    repair_writes.delete();
+    put_row(bank, set);
+    mem_err[bank][set][1] = ERR_CORR;
+    stuck[key] = 1;
+    @(negedge clk);
+    check_fault_valid = 1'b1;
+    check_fault_bank = BANK_BITS'(bank);
+    check_fault_set = SET_BITS'(set);
+    check_fault_ways = WAYS'(2);
+    @(negedge clk);
+    check_fault_valid = 1'b0;
+    wait_idle(20);
+    check(fault_count == 1 && fault_bank == bank && fault_set == set && fault_way == 1, $sformatf(
+          "flush check fault reached the queue as %0d/%0d/%0d, %0d entries", fault_bank,
+          fault_set, fault_way, fault_count));
+    listed[key] = 1;
+
+    search_rows(bank, set, 500);
+    wait_idle(20);
+    check(reads_of(bank, set) == 0, $sformatf(
+          "listed correctable slot repaired %0d times", reads_of(bank, set)));
+    first_report.delete(row_key(bank, set));
+
+    mem_err[bank][set][0] = ERR_CORR;
+    search_rows(bank, set, 50);
+    wait_idle(20);
+    check(reads_of(bank, set) == 1 && writes_of(bank, set) == 1, $sformatf(
+          "fresh flip beside a listed slot: %0d reads, %0d writes", reads_of(bank, set),
+          writes_of(bank, set)));
+    check(mem_err[bank][set][0] == ERR_NONE, "fresh flip beside a listed slot not repaired");
+    check(listed.exists(key), "repair took the slot off the poison list");
+    search_rows(bank, set, 200);
+    wait_idle(20);
+    check(reads_of(bank, set) == 1, "listed slot reported again after the repair");
+
+    // A re-encoding write takes it off the list, and it is repaired again
+    other_write_row(bank, set, 1);
+    wait_idle(20);
+    check(mem_err[bank][set][1] == ERR_CORR, "stuck slot model lost its error");
+    search_rows(bank, set, 50);
+    wait_idle(20);
+    check(reads_of(bank, set) >= 2, "poison entry of a stuck slot not removed by a write");
+    pop_fault();
+    stuck.delete(key);
+    other_write_row(bank, set, 1);
+    wait_idle(20);
+    check(fault_count == 0, "fault queue not empty after the check-fault case");
+  endtask
+
   task automatic do_reset();
     @(negedge clk);
     rst_n = 1'b0;
@@ -1494,6 +1581,7 @@ module tb_ecc #(
     test_scrub_load(load_rate / 2, 1'b1);
     test_clear();
     test_poison();
+    test_check_fault();
 
     // Reset in the middle of a repair, then a clean init sweep again
     put_row(0, 2);

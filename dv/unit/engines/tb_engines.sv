@@ -88,6 +88,10 @@ module tb_engines;
   logic [7:0] del_rd_check;
   logic [1:0] del_rd_err;
   logic [ADDR_BITS-1:0] del_rd_prefix;
+  logic del_fault_valid;
+  logic [BANK_BITS-1:0] del_fault_bank;
+  logic [SET_BITS-1:0] del_fault_set;
+  logic [WAYS-1:0] del_fault_ways;
   logic ins_mq_valid;
   logic ins_mq_ready;
   logic ins_mq_last;
@@ -169,6 +173,10 @@ module tb_engines;
       .del_rd_check   (del_rd_check),
       .del_rd_err     (del_rd_err),
       .del_rd_prefix  (del_rd_prefix),
+      .del_fault_valid(del_fault_valid),
+      .del_fault_bank (del_fault_bank),
+      .del_fault_set  (del_fault_set),
+      .del_fault_ways (del_fault_ways),
       .del_mq_valid   (del_mq_valid),
       .del_mq_ready   (del_mq_ready),
       .del_mq_last    (del_mq_last),
@@ -368,6 +376,12 @@ module tb_engines;
   logic [ADDR_BITS-1:0] pend_addr;
   logic flush_active = 1'b0;
   logic [VRF_BITS-1:0] flush_vrf;
+
+  // Stuck slots: dead ones keep their word whatever is written, sticky ones
+  // read correctable after every write. Flush check faults land in fault_seen.
+  bit dead[int];
+  bit sticky[int];
+  bit fault_seen[int];
 
   // Poisoned slots and the raw word they hold
   logic [71:0] poison_word[int];
@@ -742,9 +756,11 @@ module tb_engines;
               fail($sformatf("poisoned slot bank %0d set %0d way %0d re-encoded", bank, set, w));
             if (mem_data[slot][SLOT_VALID_BIT] && !word[SLOT_VALID_BIT]) removed = 1;
             if (!mem_data[slot][SLOT_VALID_BIT] && word[SLOT_VALID_BIT]) added = 1;
-            mem_data[slot]  = word[63:0];
-            mem_check[slot] = fake_check(word[63:0]);
-            mem_err[slot]   = ERR_NONE;
+            if (!dead.exists(slot)) begin
+              mem_data[slot]  = word[63:0];
+              mem_check[slot] = fake_check(word[63:0]);
+              mem_err[slot]   = sticky.exists(slot) ? ERR_CORR : ERR_NONE;
+            end
             if (poison_word.exists(slot)) poison_word.delete(slot);
             touched[slot] = 1;
           end
@@ -1548,6 +1564,59 @@ module tb_engines;
     if (ovf_valid[idx]) fail("overflow entry not deleted");
   endtask
 
+  always @(posedge clk) begin
+    if (del_fault_valid) begin
+      for (int w = 0; w < WAYS; w++) begin
+        if (del_fault_ways[w]) fault_seen[slot_index(del_fault_bank, del_fault_set, w)] = 1;
+      end
+    end
+  end
+
+  // A flush over two stuck IPv4 slots of its VRF, one that keeps its entry and
+  // one that reads correctable after its write. The sweep must end, and both
+  // slots and no others must be reported.
+  task automatic flush_stuck_test(input int lengths[$]);
+    int status;
+    int slots;
+    int found[$];
+    key_t keys[$];
+    for (int n = 0; n < 12; n++) begin
+      int st;
+      route_command(OP_INSERT, 0, (n % 2) ? 1 : 2, lengths[n%lengths.size()], random_addr(), n,
+                    st);
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      if (mem_data[i][SLOT_VALID_BIT] && mem_err[i] == ERR_NONE &&
+          mem_data[i][SLOT_PAYLOAD_BITS-1-:VRF_BITS] == VRF_BITS'(1))
+        found.push_back(i);
+    end
+    if (found.size() < 2) begin
+      fail($sformatf("stuck-slot flush found %0d slots of VRF 1", found.size()));
+      return;
+    end
+    dead[found[0]] = 1;
+    sticky[found[found.size()-1]] = 1;
+    fault_seen.delete();
+
+    issue_command(OP_FLUSH_VRF, 0, 1, 0, '0, 0, 0, 0, 0, 0, '0, status, slots);
+    if (status != ST_OK) fail("flush over stuck slots failed");
+    note_slots("flush over stuck slots", slots);
+    if (!fault_seen.exists(found[0])) fail("slot that kept its entry was not reported");
+    if (!fault_seen.exists(found[found.size()-1])) fail("sticky slot was not reported");
+    if (fault_seen.size() != 2) fail($sformatf("%0d slots reported, 2 expected", fault_seen.size()));
+
+    // Take the stuck slots out again and empty the dead one by hand
+    mem_data[found[0]] = '0;
+    mem_check[found[0]] = fake_check('0);
+    mem_err[found[0]] = ERR_NONE;
+    mem_err[found[found.size()-1]] = ERR_NONE;
+    dead.delete();
+    sticky.delete();
+    foreach (ref_nh[key]) if (key[KEY_BITS-2-:VRF_BITS] == 1) keys.push_back(key);
+    foreach (keys[i]) ref_nh.delete(keys[i]);
+    check_table();
+  endtask
+
   // Routes in two VRFs, then a flush of one
   task automatic flush_test(input int family, input int lengths[$]);
     int status;
@@ -2063,6 +2132,9 @@ module tb_engines;
     slot_access(0, 7, addr_top(0, 'h92, 8));
     lengths = '{6, 7, 8, 2, 4, 0};
     flush_test(0, lengths);
+    clear_routes();
+    lengths = '{6, 7, 8, 5};
+    flush_stuck_test(lengths);
 
     clear_routes();
     fill_test(0, 8, 5);
@@ -2128,6 +2200,9 @@ module tb_engines;
     slot_access(1, 100, random_addr());
     lengths = '{24, 28, 32, 22, 0, 16};
     flush_test(0, lengths);
+    clear_routes();
+    lengths = '{24, 28, 32, 22};
+    flush_stuck_test(lengths);
 
     // One row group of the /25-/32 class, then the overflow store
     clear_routes();
@@ -2217,6 +2292,18 @@ module tb_engines;
       .mrsp_op    (mrsp_op),
       .walk_depth (walk_depth)
   );
+
+  bind wtn_del wtn_flush_chk #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH)
+  ) u_flush_chk (.*);
 
   bind wtn_del wtn_engine_chk #(
       .NUM_BANKS   (NUM_BANKS),
