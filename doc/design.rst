@@ -222,6 +222,30 @@ route goes to the overflow store unexpanded, or the insert completes FULL.
 This replaces the overflow reservation of the first plan, which refused
 expanded routes with FULL whenever the overflow store was full.
 
+The flush sweep in wtn_del runs one transaction at a time: READ_SETS of every
+bank at the sweep set, then a WRITE_ROW of one bank that holds entries of the
+VRF (the one with the lowest number), or a NOP when none is left. The write
+clears every way whose head way holds the VRF, re-encodes the other readable
+ways and keeps uncorrectable ones raw. After a write the next transaction reads
+the same set again. That read does two jobs: it checks the row just written,
+and it picks the next bank. A bank written in this set is taken out of the
+pick's scope (the same skip mask that DELETE uses), so a row that does not
+take its write can never bring the sweep back to it. The sweep moves on when a
+read finds no bank left, so a set with k banks to clear costs k + 1
+transactions and never more than NUM_BANKS + 1.
+
+The check marks a way bad when it was written with fresh check bits and reads
+back with any error, or when it was cleared and still reads valid. wtn_del
+sends the bad ways with their bank and set to wtn_ecc (``del_fault_valid``,
+``del_fault_bank``, ``del_fault_set``, ``del_fault_ways``) in the cycle after
+the response. wtn_ecc holds them in one register until its fault-queue feed is
+free and no repair read is waiting for its response, then feeds them one way
+per cycle like the uncorrectable ways of a repair, so they enter the fault
+queue and the known-poison list. Two flush checks are at least ten cycles
+apart (read, response, write, read, response), and the register empties within
+a cycle of the check because wtn_ecc cannot be inside a repair read while
+wtn_del holds the grant, so a check is never lost. wtn_ecc_chk asserts this.
+
 Insert and the displacement walk
 --------------------------------
 
@@ -240,7 +264,8 @@ copies it has placed, as after a failed walk, and completes EXISTS.
 
 A position is free when every way of it decoded as empty. A way with an
 uncorrectable error is never free and never moved, so an update never places
-an entry over a poisoned slot.
+an entry over an uncorrectable slot. A correctable slot listed by a flush check
+can take an entry, and the write takes it off the known-poison list.
 
 When a candidate row has a free position of the entry width, the copy is
 written there with one WRITE_ROW (the row with the most free slots, lowest bank
@@ -463,6 +488,21 @@ written bank, ``s3_raw``, ``s3_family``, ``s3_vrf``) used to drop known-poison
 entries that a write re-encodes, ``clear_req``, ``scrub_rate`` and
 ``fault_pop``. It starts the init sweep by itself after reset (INIT_ROW with
 initdef, then OVF_CLEAR).
+
+Repair takes the known-poison hits of its own read, which arrive with the
+response in cycle 7, and writes those ways back raw. A row whose only
+correctable ways are listed gets a NOP instead of a write. Without this a
+correctable slot listed by a flush check would lose its entry at the next
+repair of its row and start reporting again.
+
+A stuck bit that repair cannot see as stuck costs one repair per report. The
+row holds one place in its queue and the queues are served in turn, so the
+4,096-cycle bound of other rows holds, and the grant waits above already
+allow for a repair flood. We considered verifying each repair with a second
+read, but a third slot per repair breaks the 4,096-cycle bound (68 repairs of
+three slots, the scrub reads and one round of the others come to 291 slots, or
+4,656 cycles), and telling a stuck bit from a fresh flip by history would
+list slots that a flood of injected flips hits twice.
 
 The default repair queue takes two pushes per cycle, so a scrub read that
 finds both default entries of a VRF bad queues both (IPv4 first). Each entry
