@@ -694,8 +694,9 @@ report and every other row keeps its 4,096-cycle bound. A stuck bit in a row
 that searches read often does keep repair busy, and commands then run at the
 flood figures of Commands. A flush check is the one place where a correctable
 slot enters the fault queue, and from then on its reports are ignored until
-an update gives it fresh check bits. A flip injected into a slot in the few
-cycles between a flush's write and its check read is taken for a stuck bit.
+an update gives it fresh check bits. A flip that lands in a rewritten row
+between a flush's write and its check read (the flush's next transaction, up
+to 4,728 cycles later) is taken for a stuck bit.
 
 An entry written over a stuck slot that then reads uncorrectable (a walk
 moving a victim onto two stuck bits that agreed with the empty slot, for
