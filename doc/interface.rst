@@ -696,7 +696,7 @@ flood figures of Commands. A flush check is the one place where a correctable
 slot enters the fault queue, and from then on its reports are ignored until
 an update gives it fresh check bits. A flip that lands in a rewritten row
 between a flush's write and its check read (the flush's next transaction, up
-to 4,728 cycles later) is taken for a stuck bit.
+to 4,728 cycles later, 760 at the reduced size) is taken for a stuck bit.
 
 An entry written over a stuck slot that then reads uncorrectable (a walk
 moving a victim onto two stuck bits that agreed with the empty slot, for
