@@ -698,6 +698,13 @@ an update gives it fresh check bits. A flip that lands in a rewritten row
 between a flush's write and its check read (the flush's next transaction, up
 to 4,728 cycles later, 760 at the reduced size) is taken for a stuck bit.
 
+Three or more stuck bits in one slot are beyond what the code can detect, and
+a slot that takes no write at all reads back clean with what it held. The
+flush check still finds such a slot when it reads back valid after being
+cleared, and enters it in the fault queue, and every command keeps its bound.
+Searches, however, can still match the entry it holds, without the error
+flag, until software moves the route or stops using the VRF.
+
 An entry written over a stuck slot that then reads uncorrectable (a walk
 moving a victim onto two stuck bits that agreed with the empty slot, for
 example) is lost as after any double-bit error. Searches that read it set the
