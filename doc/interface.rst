@@ -703,7 +703,7 @@ a slot that takes no write at all reads back clean with what it held. The
 flush check still finds such a slot when it reads back valid after being
 cleared, and enters it in the fault queue, and every command keeps its bound.
 Searches, however, can still match the entry it holds, without the error
-flag, until software moves the route or stops using the VRF.
+flag.
 
 An entry written over a stuck slot that then reads uncorrectable (a walk
 moving a victim onto two stuck bits that agreed with the empty slot, for
