@@ -93,19 +93,19 @@ R15       One scrub read finds errors in both default entries of  medium   the d
           a VRF; the IPv6 report waits a whole scrub pass.                 cycle, IPv4 first
 R16       Under heavy repair load scrub ticks are dropped, so a   medium   up to 15 ticks are owed and caught up;        ecc, top_flood_scrub
           pass takes longer than SCRUB_RATE x 2^SET_BITS.                  scrub and repair alternate
-R17       A search accepted while disabled reads its family's     medium   the default table is read only by searches    top_hard_disabled
-          default entry, so a flip there sets the error flag                accepted while enabled                        (and _reduced)
+R17       A search accepted while disabled reads its family's     medium   the default table is read only by searches    top_hard_disabled_reduced
+          default entry, so a flip there sets the error flag               accepted while enabled
           where the specification says error 0.
 R18       FLUSH_VRF over a slot that does not take its write      high     each bank is written once per set behind the  engines (stuck-slot
-          (three stuck bits, say) while another bank of the set            skip mask, the next read checks the row, bad  flush), top_hard_flush,
-          also holds the VRF: the reread picks the same bank               ways go to the fault queue; k + 1             wtn_flush_chk
-          again and the command never completes. No bound was              transactions per set and the whole-flush
+          (three stuck bits, say) while another bank of the set            skip mask, the next read checks the row, bad  flush),
+          also holds the VRF: the reread picks the same bank               ways go to the fault queue; k + 1             top_hard_flush_reduced,
+          again and the command never completes. No bound was              transactions per set and the whole-flush      wtn_flush_chk
           stated.                                                          bound in the specification
 R19       A correctable slot listed after a flush check is        low      repair writes listed ways raw and makes no    ecc (check fault)
           re-encoded by the next repair of its row, which drops            write when only listed ways are correctable
           it from the list, and its reports start again.
 R20       A stuck bit in a row that searches hit is reported by   medium   none in the RTL: the row holds one queue      ecc (check fault),
-          every read after each repair, so repair rewrites it              place and queues are served in turn, so       top_hard_churn
+          every read after each repair, so repair rewrites it              place and queues are served in turn, so       top_hard_churn_reduced
           once per report and commands fall back to their flood            other rows keep the 4,096-cycle bound and
           figures. A verify read per repair would break the                commands keep their stated bounds; the
           4,096-cycle bound.                                               behaviour is stated in the specification
