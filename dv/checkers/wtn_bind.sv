@@ -258,3 +258,15 @@ bind wtn_ecc wtn_cover_ecc_chk #(
     .bank0_count     (g_bank[0].u_queue.count_reg),
     .def_count       (u_def_queue.count_reg)
 );
+
+bind wtn_del wtn_flush_chk #(
+    .NUM_BANKS   (NUM_BANKS),
+    .SET_BITS    (SET_BITS),
+    .WAYS        (WAYS),
+    .V4_BITS     (V4_BITS),
+    .V6_BITS     (V6_BITS),
+    .VRF_BITS    (VRF_BITS),
+    .NH_BITS     (NH_BITS),
+    .OVF_DEPTH   (OVF_DEPTH),
+    .REPAIR_DEPTH(REPAIR_DEPTH)
+) u_flush_chk (.*);
