@@ -121,10 +121,11 @@ formal-long:
 mutants:
 	@python3 scripts/mutants.py
 
-# ASAP7 synthesis and timing, outside CI: the full size unit by unit, the
-# generic cell count of every unit, and the make pnr size whole
+# ASAP7 synthesis and timing, outside CI: the whole design at full size (about
+# 85 minutes and 5 GB), the generic cell count of every unit, and the make pnr
+# size whole. SYNTH_UNITS="wtn_cmp ..." times units alone at full size.
 synth:
-	@scripts/synth.sh
+	@scripts/synth.sh $(SYNTH_UNITS)
 
 synth-units:
 	@scripts/synth_units.sh

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# ASAP7 synthesis and OpenSTA setup timing at 320 MHz. The full size is done
-# unit by unit, the pnr size (WTN_SIZE=pnr) as one design.
+# ASAP7 synthesis and OpenSTA setup timing at 320 MHz of the whole wtn_top,
+# at full size or at the pnr size (WTN_SIZE=pnr). Units named as arguments are
+# synthesized and timed alone at full size instead.
 set -u -o pipefail
 
 root=$(pwd)
@@ -15,13 +16,10 @@ if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   exit 1
 fi
 
-if [ "$size" = pnr ]; then
+if [ "$size" = pnr ] || [ $# -eq 0 ]; then
   units=(wtn_top)
-elif [ $# -gt 0 ]; then
-  units=("$@")
 else
-  units=(wtn_sched wtn_slot_pipe wtn_key wtn_bank wtn_cmp wtn_ovf wtn_arb wtn_csr
-    wtn_cmd wtn_ecc wtn_ins wtn_del)
+  units=("$@")
 fi
 
 # abc hangs with a long TMPDIR

@@ -16,6 +16,18 @@ report_checks -path_delay max -group_path_count 10 -format summary > $report
 report_checks -path_delay max -from [all_registers] -to [all_registers] \
   -group_path_count 10 -format summary >> $report
 report_checks -path_delay max -group_path_count 3 -format full -digits 1 >> $report
+
+# Worst paths into flops, one per endpoint, with the macros left out, so the
+# paths between units and through the glue of wtn_top show past the RAM write
+# data, whose many endpoints fill the plain report
+set flops [list]
+foreach cell [all_registers -cells] {
+  if {![string match fakeram* [get_property [get_lib_cells -of_objects $cell] name]]} {
+    lappend flops $cell
+  }
+}
+report_checks -path_delay max -to [get_pins -of_objects $flops -filter "direction == input"] \
+  -group_path_count 200 -endpoint_path_count 1 -format summary >> $report
 report_wns -digits 1 >> $report
 report_tns -digits 1 >> $report
 report_worst_slack -max -digits 1 >> $report
