@@ -17,11 +17,30 @@ PNR_PARAMS     := NUM_BANKS=2 SET_BITS=9 VRF_BITS=9 OVF_DEPTH=16
 TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
 
+# Tests that make test (and so CI) leaves to make regress, to keep CI within
+# its time. Each has a cheaper sibling in make test:
+# - top_smoke has a full-size build of its own; the full size runs in CI on
+#   the shared top_tests build and top_smoke_reduced runs the same test;
+# - the full-size churn, floods, fills and hard-fault churn run for minutes
+#   each; their reduced runs stay (the four-way fill has none);
+# - the directed full-size walks; top_walk_chain and top_walk_chain_two_way
+#   stay, on the same build, for every walk depth of every entry kind;
+# - the full-size engines, compare and overflow unit runs, and the reduced
+#   command and register unit runs, whose units the other size and the
+#   top-level tests exercise.
+REGRESS_ONLY := top_smoke top_churn top_flood top_flood_defaults top_flood_scrub \
+                top_fill_v4 top_fill_v6s top_fill_v6l top_fill_vrf top_hard_churn \
+                top_walk_four_way top_walk_revisit top_walk_ecc top_walk_depth3 \
+                top_walk_fail top_walk_exists top_walk_fail_reads \
+                engines_full cmp_full ovf_full cmd_reduced csr_reduced
+
 # The long shared builds start first and the unit tests run beside them; the
 # top-level runs that wait for those builds come last
-LEAD_TESTS  := top_lookup top_lookup_reduced top_smoke
-TEST_ORDER  := $(filter $(LEAD_TESTS),$(TESTS)) $(filter-out $(LEAD_TESTS) top_%,$(TESTS)) \
-               $(filter-out $(LEAD_TESTS),$(filter top_%,$(TESTS)))
+LEAD_TESTS  := top_lookup top_walk_chain top_lookup_reduced
+ORDER_ALL    = $(filter $(LEAD_TESTS),$(1)) $(filter-out $(LEAD_TESTS) top_%,$(1)) \
+               $(filter-out $(LEAD_TESTS),$(filter top_%,$(1)))
+TEST_ORDER  := $(call ORDER_ALL,$(filter-out $(REGRESS_ONLY),$(TESTS)))
+REGRESS_ORDER := $(call ORDER_ALL,$(TESTS))
 
 SELECTED_TESTS := $(if $(TESTS_ONLY),$(TESTS_ONLY),$(TEST_ORDER))
 TEST_RESULTS   = $(addprefix $(TEST_OUT)/,$(addsuffix .result,$(SELECTED_TESTS)))
@@ -54,7 +73,7 @@ export OBJCACHE   ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
-.PHONY: all test coverage churn fill flood lint elab formal formal-long mutants synth synth-units \
+.PHONY: all test regress coverage churn fill flood lint elab formal formal-long mutants synth synth-units \
         synth-units-pnr synth-pnr pnr gatesim gate-netlist gate-smoke gate-reset \
         clean FORCE
 
@@ -81,6 +100,10 @@ coverage:
 	fi; \
 	python3 scripts/coverage.py --dir "$(COVERAGE_DIR)" --tests "$(SELECTED_TESTS)" || status=1; \
 	exit $$status
+
+# Every registered test, those of make test and those left to make regress
+regress:
+	@$(MAKE) --no-print-directory test TESTS_ONLY="$(REGRESS_ORDER)"
 
 # Figures too long for CI: the 20,000-operation churn and the exact dense
 # fills, one insert at a time

@@ -252,6 +252,20 @@ def main():
     if os.environ.get("MUTANT_BASELINE", "1") == "0" and os.environ.get("CI") != "true":
         print("mutants: baselines not run (MUTANT_BASELINE=0)")
         tests = []
+
+    # A test that passed in make test of this same tree needs no baseline of
+    # its own: MUTANT_PASSED_IN names that run's result folder, and a result
+    # counts only if it is PASS and newer than every file under rtl/ and dv/
+    passed_in = os.environ.get("MUTANT_PASSED_IN", "")
+    if passed_in:
+        newest = max(path.stat().st_mtime for folder in ("rtl", "dv")
+                     for path in (ROOT / folder).rglob("*") if path.is_file())
+        for test in list(tests):
+            result = ROOT / passed_in / f"{test}.result"
+            if (result.exists() and result.stat().st_mtime > newest
+                    and result.read_text().split("\t", 1)[0] == "PASS"):
+                print(f"mutants: baseline {test:<22} passed in {passed_in}")
+                tests.remove(test)
     baseline_copy = make_copy("baseline") if tests else None
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
         baseline_jobs = {test: pool.submit(run_test, baseline_copy, test) for test in tests}
