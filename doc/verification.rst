@@ -82,6 +82,20 @@ search whose address lies in the block of the flipped copy, until the
 backdoor shows the row repaired. After a double-bit flip a flagged result may
 also be the longest match of a subset of the routes, or a miss.
 
+Stuck bits are held by the harness in the RAM models: every falling edge puts
+them back after the rising-edge write, and the harness keeps the word last
+written to each way, so it knows how many stuck bits disagree with it. A
+search that reads a row or default entry with a stuck bit may set the flag at
+any time, and must set it while a stuck bit disagrees with the word written
+there. A slot with two stuck bits is a double-bit error, so a flagged result
+that reads its row may have lost its routes, and a command on a route with a
+candidate row holding such a slot may find the route absent. The model then
+accepts NOT_FOUND for DELETE and MODIFY and OK for INSERT of a committed
+route, and follows the completion. A slot stuck in three bits or more is
+beyond SECDED and may keep an entry that was cleared, so results read through
+its row are counted but not compared, and commands near it may complete with
+either outcome.
+
 Latency is checked on every result whose ``m_result_ready`` was high from
 acceptance on, and must be 12 cycles. Acceptance is counted in every 16-cycle
 window in which ``s_search_valid`` was high and the result FIFO had not been
@@ -176,6 +190,29 @@ top_flood    Single-bit flips injected without pause across many rows of every
              searches. ``top_flood_scrub`` checks the scrub pass time under
              the flood against SCRUB_RATE x 2^SET_BITS with the stated lag of
              15 ticks; ``make flood`` runs it at the reset rate.
+top_hard     Hard faults. ``top_hard_disabled`` flips and sticks bits in both
+             default entries of two VRFs and in rows of their routes while
+             the engine is disabled, with the scrubber stopped. Every search
+             must miss with the error flag clear, and no entry may be
+             repaired or enter the fault queue. Enabled again, the same
+             searches are flagged. ``top_hard_flush`` sticks one and two
+             bits, and every bit of one slot, in slots and default entries of
+             one VRF, and of neighbours in other VRFs, then flushes the VRF
+             idle and, refilled, under saturating searches. The flush must
+             complete within its bound for the rows that hold the VRF, every
+             stuck way it wrote that reads back bad must be in the fault
+             queue, no healthy slot may be, the VRF must miss and the others
+             are checked route by route. The slot stuck in every bit still
+             holds the flushed entry, so it is released after the first
+             flush, before any search. ``top_hard_churn`` sticks slots of
+             every kind in rows holding routes and in default entries, then
+             runs inserts, deletes and modifies one at a time (walks on a hot
+             cluster at full size) under saturating searches with the
+             scrubber on. Every command must complete within its bound, the
+             scrubber must keep its pass time (reduced size), and the run
+             ends with a flush of a VRF with stuck slots of its own. CI runs
+             the three at the reduced size, and the full-size cases of the
+             same names are run with ``TESTS_ONLY``.
 top_reset    Reset with searches, commands and stalled outputs in flight, and
              in the middle of a command packet. Every ready and valid output
              low during reset, no stale result or completion, an s_axil read
@@ -197,7 +234,8 @@ cycles per op               use case 2   at most 320      top_churn
 first FULL, dense fill      use case 3   at least 85%     top_fill
 maintenance slots per copy  walk bound   at most 19       top_walk, engines
 repair time                 use case 4   4,096 cycles     top_ecc, top_flood
-command time                interface    stated bound     top_flood
+command time                interface    stated bound     top_flood, top_hard_churn
+flush time                  interface    stated bound     top_hard_flush
 grant wait per agent        interface    stated bound     sched
 scrub pass time             interface    rate x sets      top_flood_scrub
 occupancy counters          use case 5   equal            top_mgmt

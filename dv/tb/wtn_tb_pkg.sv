@@ -258,6 +258,8 @@ package wtn_tb_pkg;
     bit degrade_allowed;
     bit drained;
     int flag_hits[$];
+    int stuck_bad[$];
+    bit unchecked;
   } expect_t;
 
   typedef struct {
@@ -319,11 +321,23 @@ package wtn_tb_pkg;
     // Commands accepted on s_cmd and not yet completed, oldest first
     cmd_t pending[$];
 
+    // Stuck bits by row (bank * SETS + set) and by default entry (see
+    // default_row): 1 while the worst slot has one stuck bit, 2 once a slot
+    // has two, which then acts as a double-bit error for as long as it lasts,
+    // and 3 for a slot stuck in three bits or more, which SECDED cannot
+    // cover: it may keep an entry that was cleared, so nothing read through
+    // it is checked
+    int stuck_level[int];
+
     int errors;
+
+    // Skew matrices, kept for the per-search row lookups of the stuck rules
+    bit [SET_BITS-1:0] matrix[NUM_BANKS][SET_BITS];
 
     function new();
       reset();
       foreach (classes[c]) classes[c] = '{0, 0, 0, 0, 0};
+      foreach (matrix[b, j]) matrix[b][j] = matrix_row(b, j);
     endfunction
 
     // Reset empties the table and the defaults, keeps the class plan
@@ -403,6 +417,28 @@ package wtn_tb_pkg;
         pos++;
       end
       return index ^ skew(b, class_kind(c), vrf, fixed_tag);
+    endfunction
+
+    // The same sets in every bank of the class at once, from the kept matrices
+    function void class_sets(int c, int vrf, addr_t prefix, ref int rows[$]);
+      bit [SET_BITS-1:0] index, f, h;
+      bit [TAG_BITS-1:0] fixed_tag;
+      int p, class_b, pos;
+      p = classes[c].p;
+      class_b = classes[c].min_len > p ? classes[c].min_len : p;
+      index = prefix[ADDR_BITS-p+:SET_BITS];
+      fixed_tag = '0;
+      pos = 0;
+      for (int i = 0; i < class_b; i++) begin
+        if (i >= p - SET_BITS && i < p) continue;
+        fixed_tag[TAG_BITS-1-pos] = prefix[ADDR_BITS-1-i];
+        pos++;
+      end
+      f = fold(class_kind(c), vrf, fixed_tag);
+      foreach (class_banks[c][k]) begin
+        for (int j = 0; j < SET_BITS; j++) h[j] = ^(matrix[class_banks[c][k]][j] & f);
+        rows.push_back(class_banks[c][k] * SETS + int'(index ^ h));
+      end
     endfunction
 
     // Candidate rows of every copy, copy by copy, bank by bank
@@ -505,6 +541,60 @@ package wtn_tb_pkg;
       foreach (keys[i]) remove(keys[i]);
     endfunction
 
+    function int default_row(bit family, int vrf);
+      return NUM_BANKS * SETS + family * VRFS + vrf;
+    endfunction
+
+    // Rows a search reads: its set in every bank of each enabled class of its family
+    function void search_rows(bit family, int vrf, addr_t addr, ref int rows[$]);
+      rows.delete();
+      for (int c = family * FAMILY_CLASSES; c < (family + 1) * FAMILY_CLASSES; c++)
+        if (classes[c].enabled) class_sets(c, vrf, addr, rows);
+      rows.push_back(default_row(family, vrf));
+    endfunction
+
+    // Worst stuck level among the rows and the default entry a search reads.
+    // Level 1 allows the error flag with an exact result, level 2 also lets
+    // a flagged result lose the routes of the stuck slot.
+    function int stuck_read(bit family, int vrf, addr_t addr);
+      int rows[$];
+      int level;
+      level = 0;
+      if (stuck_level.num() == 0) return 0;
+      search_rows(family, vrf, addr, rows);
+      foreach (rows[i])
+        if (stuck_level.exists(rows[i]) && stuck_level[rows[i]] > level) level = stuck_level[rows[i]];
+      return level;
+    endfunction
+
+    // A route with a candidate row holding a double stuck slot may have lost
+    // a copy to it, so its engine may not find it
+    function bit may_lose(key_t key);
+      return stuck_near(key) > 1;
+    endfunction
+
+    // Worst stuck level among the candidate rows of a route
+    function int stuck_near(key_t key);
+      int rows[$];
+      int n, c, level;
+      if (stuck_level.num() == 0) return 0;
+      if (key_len(key) == 0) begin
+        n = default_row(key_family(key), key_vrf(key));
+        return stuck_level.exists(n) ? stuck_level[n] : 0;
+      end
+      if (held.exists(key)) rows = held[key].rows;
+      else begin
+        n = copies(key_family(key), key_len(key));
+        if (n == 0) return 0;
+        c = class_of(key_family(key), key_len(key));
+        candidate_rows(key, c, n, rows);
+      end
+      level = 0;
+      foreach (rows[i])
+        if (stuck_level.exists(rows[i]) && stuck_level[rows[i]] > level) level = stuck_level[rows[i]];
+      return level;
+    endfunction
+
     function bit command_is_route(int op);
       return op == OP_INSERT || op == OP_DELETE || op == OP_MODIFY;
     endfunction
@@ -539,6 +629,13 @@ package wtn_tb_pkg;
       int n, c;
       if (!command_is_route(cmd.op)) return 1 << ST_OK;
       key = make_key(cmd.family, cmd.vrf, cmd.len, cmd.addr);
+
+      // A route whose copy sits in a double stuck slot is unreadable, so
+      // the engine may miss it: DELETE and MODIFY may find nothing, and
+      // INSERT may place it again or find no room
+      if (present(key) && may_lose(key) || stuck_near(key) > 2)
+        return cmd.op != OP_INSERT ? (1 << ST_OK) | (1 << ST_NOT_FOUND) :
+            (1 << ST_EXISTS) | (1 << ST_OK) | (1 << ST_FULL);
       if (cmd.op != OP_INSERT) return present(key) ? (1 << ST_OK) : (1 << ST_NOT_FOUND);
       if (present(key)) return 1 << ST_EXISTS;
       if (cmd.len == 0) return 1 << ST_OK;
@@ -564,6 +661,8 @@ package wtn_tb_pkg;
     // Commit a completed command
     function void apply(cmd_t cmd, int status);
       key_t key;
+      if (status == ST_NOT_FOUND && (cmd.op == OP_DELETE || cmd.op == OP_MODIFY))
+        remove(make_key(cmd.family, cmd.vrf, cmd.len, cmd.addr));
       if (status != ST_OK) return;
       if (cmd.op == OP_FLUSH_VRF) begin
         flush(cmd.vrf);
@@ -757,10 +856,19 @@ package wtn_tb_pkg;
   // Skew of bank b for a stored entry, then the index it was placed with
   function automatic bit [SET_BITS-1:0] skew(int b, int kind, int vrf,
                                              bit [TAG_BITS-1:0] fixed_tag);
+    bit [SET_BITS-1:0] f;
+    bit [SET_BITS-1:0] h;
+    f = fold(kind, vrf, fixed_tag);
+    h = '0;
+    for (int j = 0; j < SET_BITS; j++) h[j] = ^(matrix_row(b, j) & f);
+    return h;
+  endfunction
+
+  // The VRF and fixed tag folded into SET_BITS-bit chunks
+  function automatic bit [SET_BITS-1:0] fold(int kind, int vrf, bit [TAG_BITS-1:0] fixed_tag);
     bit [VRF_BITS+TAG_BITS-1:0] k;
     int kbits;
     bit [SET_BITS-1:0] f;
-    bit [SET_BITS-1:0] h;
     kbits = VRF_BITS + kind_tag_bits(kind);
     k = '0;
     for (int i = 0; i < VRF_BITS; i++) k[kbits-1-i] = vrf[VRF_BITS-1-i];
@@ -769,21 +877,24 @@ package wtn_tb_pkg;
     f = '0;
     for (int i = 0; i < kbits; i += SET_BITS)
       for (int j = 0; j < SET_BITS; j++) if (i + j < kbits) f[j] ^= k[i+j];
-    // Bank b's matrix: F[c] enters H[j] when mix32(65536 b + 256 j + c) is odd
-    h = '0;
-    for (int j = 0; j < SET_BITS; j++) begin
-      for (int c = 0; c < SET_BITS; c++) begin
-        bit [31:0] x;
-        x = 32'(b * 65536 + j * 256 + c);
-        x = x ^ (x >> 16);
-        x = x * 32'h85EB_CA6B;
-        x = x ^ (x >> 13);
-        x = x * 32'hC2B2_AE35;
-        x = x ^ (x >> 16);
-        if (x[0]) h[j] ^= f[c];
-      end
+    return f;
+  endfunction
+
+  // Row j of bank b's matrix: F[c] enters H[j] when mix32(65536 b + 256 j + c) is odd
+  function automatic bit [SET_BITS-1:0] matrix_row(int b, int j);
+    bit [SET_BITS-1:0] row;
+    row = '0;
+    for (int c = 0; c < SET_BITS; c++) begin
+      bit [31:0] x;
+      x = 32'(b * 65536 + j * 256 + c);
+      x = x ^ (x >> 16);
+      x = x * 32'h85EB_CA6B;
+      x = x ^ (x >> 13);
+      x = x * 32'hC2B2_AE35;
+      x = x ^ (x >> 16);
+      row[c] = x[0];
     end
-    return h;
+    return row;
   endfunction
 
   function automatic bit [SET_BITS-1:0] set_of(entry_t entry, int class_b, int b, int set);

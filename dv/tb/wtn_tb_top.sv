@@ -208,8 +208,28 @@ module wtn_tb_top #(
   key_t flag_blocks[$];
   int flag_fixed[$];
 
+  // Stuck-at bits (see the backdoor)
+
+  // A stuck bit keeps its value whatever is written: every falling edge puts
+  // the stuck values back into the RAM model after the rising-edge write.
+  // Rows are named as in the model, bank * SETS + set, and default entries
+  // by model.default_row; a default entry is way 0 of its row. For each way
+  // we keep the word last written, so that the bits now differing from it
+  // give the error the engine sees: a write of the word as read (the raw
+  // write-back of an uncorrectable slot) leaves it as it was.
+  localparam int DEF_ROW = NUM_BANKS * SETS;
+
+  bit [ROW_BITS-1:0] stuck_mask[int];
+  bit [ROW_BITS-1:0] stuck_value[int];
+  bit [ROW_BITS-1:0] stuck_written[int];
+  bit [ROW_BITS-1:0] stuck_stored[int];
+  bit [2*WAYS-1:0] stuck_err[int];
+  int stuck_since[int];
+  int stuck_ids[NUM_BANKS+2][$];
+
   // Statistics
   int searches_accepted = 0;
+  int unchecked_results = 0;
   int results_checked = 0;
   int hits_seen = 0;
   int errors_seen = 0;
@@ -354,6 +374,7 @@ module wtn_tb_top #(
 
   function automatic void record_search();
     expect_t exp;
+    int stuck;
     exp.tag = s_search_tag;
     exp.family = s_search_family;
     exp.vrf = s_search_vrf;
@@ -362,9 +383,18 @@ module wtn_tb_top #(
     exp.accept_cycle = cycle;
     exp.drained = drained;
     model.answers(exp.family, exp.vrf, exp.addr, exp.answers);
-    exp.error_allowed = ecc_mode > 0;
-    exp.degrade_allowed = ecc_mode > 1;
+    stuck = model.en_state != 0 ? model.stuck_read(exp.family, exp.vrf, exp.addr) : 0;
+    exp.error_allowed = ecc_mode > 0 || stuck > 0;
+    exp.degrade_allowed = ecc_mode > 1 || stuck > 1;
     exp.must_error = 0;
+    exp.unchecked = stuck > 2;
+    exp.stuck_bad.delete();
+    if (stuck > 0 && model.en_state == 1) begin
+      int rows[$];
+      model.search_rows(exp.family, exp.vrf, exp.addr, rows);
+      foreach (rows[i])
+        if (stuck_err.exists(rows[i]) && stuck_err[rows[i]] != 0) exp.stuck_bad.push_back(rows[i]);
+    end
     exp.flag_hits.delete();
     foreach (flag_blocks[i])
       if (covers(flag_blocks[i], exp.family, exp.vrf, exp.addr) && model.en_state == 1)
@@ -394,7 +424,19 @@ module wtn_tb_top #(
       if (exp.flag_hits[i] < flag_fixed.size() && (flag_fixed[exp.flag_hits[i]] < 0 ||
           exp.accept_cycle + S3_DELAY < flag_fixed[exp.flag_hits[i]] - 2))
         exp.must_error = 1;
+
+    // A stuck row whose error was there well before the read and is still there
+    foreach (exp.stuck_bad[i])
+      if (stuck_err[exp.stuck_bad[i]] != 0 && stuck_since[exp.stuck_bad[i]] < exp.accept_cycle - 2)
+        exp.must_error = 1;
     seen = '{m_result_hit, int'(m_result_len), int'(m_result_nh)};
+    if (exp.unchecked) begin
+      unchecked_results++;
+      exp.answers.delete();
+      exp.answers.push_back(seen);
+      exp.error_allowed = 1;
+      exp.must_error = 0;
+    end
     if (!seen.hit && (m_result_len != 0 || m_result_nh != 0))
       fail($sformatf("miss with len %0d nh %0d", m_result_len, m_result_nh));
     match = 0;
@@ -904,6 +946,123 @@ module wtn_tb_top #(
     bd_write = 0;
   endtask
 
+  // Stuck-at bits, declared with the scoreboard state
+
+  function automatic bit [ROW_BITS-1:0] stuck_apply(int id, bit [ROW_BITS-1:0] now);
+    bit [ROW_BITS-1:0] kept;
+    bit [2*WAYS-1:0] err;
+    err = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      bit [SLOT_BITS-1:0] word;
+      int count;
+      word = now[w*SLOT_BITS+:SLOT_BITS];
+      if (word != stuck_stored[id][w*SLOT_BITS+:SLOT_BITS])
+        stuck_written[id][w*SLOT_BITS+:SLOT_BITS] = word;
+      count = $countones((stuck_written[id][w*SLOT_BITS+:SLOT_BITS] ^
+                          stuck_value[id][w*SLOT_BITS+:SLOT_BITS]) &
+                         stuck_mask[id][w*SLOT_BITS+:SLOT_BITS]);
+      err[2*w+:2] = 2'(count > 2 ? 2 : count);
+    end
+    if (err != stuck_err[id]) begin
+      stuck_err[id] = err;
+      stuck_since[id] = cycle;
+    end
+    kept = (now & ~stuck_mask[id]) | (stuck_value[id] & stuck_mask[id]);
+    stuck_stored[id] = kept;
+    return kept;
+  endfunction
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_stuck
+    always @(negedge clk) begin
+      foreach (stuck_ids[b][i]) begin
+        int set;
+        set = stuck_ids[b][i] - b * SETS;
+        `WTN_BANK_MEM(b)[set] = stuck_apply(stuck_ids[b][i], `WTN_BANK_MEM(b)[set]);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    foreach (stuck_ids[NUM_BANKS][i]) begin
+      int vrf;
+      vrf = stuck_ids[NUM_BANKS][i] - DEF_ROW;
+      `WTN_DEF_V4_MEM[vrf] = DEF_BITS'(stuck_apply(stuck_ids[NUM_BANKS][i],
+                                                   ROW_BITS'(`WTN_DEF_V4_MEM[vrf])));
+    end
+    foreach (stuck_ids[NUM_BANKS+1][i]) begin
+      int vrf;
+      vrf = stuck_ids[NUM_BANKS+1][i] - DEF_ROW - VRFS;
+      `WTN_DEF_V6_MEM[vrf] = DEF_BITS'(stuck_apply(stuck_ids[NUM_BANKS+1][i],
+                                                   ROW_BITS'(`WTN_DEF_V6_MEM[vrf])));
+    end
+  end
+
+  // Stick one bit of a row or default entry at a value. Call it at a
+  // falling edge; the word in the RAM counts as the word last written.
+  task automatic stick(int id, int way, int position, bit value);
+    bit [ROW_BITS-1:0] row;
+    int bank;
+    bank = id < DEF_ROW ? id / SETS : NUM_BANKS + (id - DEF_ROW) / VRFS;
+    if (id < DEF_ROW) bd_read_row(bank, id - bank * SETS, row);
+    else begin
+      bit [DEF_BITS-1:0] entry;
+      bd_read_def(bank - NUM_BANKS, (id - DEF_ROW) % VRFS, entry);
+      row = ROW_BITS'(entry);
+    end
+    if (!stuck_mask.exists(id)) begin
+      stuck_mask[id] = '0;
+      stuck_value[id] = '0;
+      stuck_written[id] = row;
+      stuck_stored[id] = row;
+      stuck_err[id] = '0;
+      stuck_since[id] = cycle;
+      stuck_ids[bank].push_back(id);
+    end
+    stuck_mask[id][way*SLOT_BITS+position] = 1'b1;
+    stuck_value[id][way*SLOT_BITS+position] = value;
+    void'(stuck_apply(id, row));
+    if (id < DEF_ROW) bd_write_row(bank, id - bank * SETS, stuck_stored[id]);
+    else bd_write_def(bank - NUM_BANKS, (id - DEF_ROW) % VRFS, DEF_BITS'(stuck_stored[id]));
+    model.stuck_level[id] = 1;
+    for (int w = 0; w < WAYS; w++) begin
+      int count;
+      count = $countones(stuck_mask[id][w*SLOT_BITS+:SLOT_BITS]);
+      if (count > 1 && model.stuck_level[id] < 3) model.stuck_level[id] = count > 2 ? 3 : 2;
+    end
+  endtask
+
+  // Release one row's stuck bits and put back the words last written, as
+  // if the RAM had been replaced
+  task automatic release_stuck(int id);
+    int bank;
+    int keep[$];
+    if (!stuck_mask.exists(id)) return;
+    bank = id < DEF_ROW ? id / SETS : NUM_BANKS + (id - DEF_ROW) / VRFS;
+    if (id < DEF_ROW) bd_write_row(bank, id - bank * SETS, stuck_written[id]);
+    else bd_write_def(bank - NUM_BANKS, (id - DEF_ROW) % VRFS, DEF_BITS'(stuck_written[id]));
+    foreach (stuck_ids[bank][i]) if (stuck_ids[bank][i] != id) keep.push_back(stuck_ids[bank][i]);
+    stuck_ids[bank] = keep;
+    stuck_mask.delete(id);
+    stuck_value.delete(id);
+    stuck_written.delete(id);
+    stuck_stored.delete(id);
+    stuck_err.delete(id);
+    stuck_since.delete(id);
+    model.stuck_level.delete(id);
+  endtask
+
+  // Release every stuck bit; the RAM keeps what it holds
+  task automatic unstick_all();
+    stuck_mask.delete();
+    stuck_value.delete();
+    stuck_written.delete();
+    stuck_stored.delete();
+    stuck_err.delete();
+    stuck_since.delete();
+    foreach (stuck_ids[b]) stuck_ids[b].delete();
+    model.stuck_level.delete();
+  endtask
+
   function automatic int class_b(int c);
     return (model.classes[c].min_len > model.classes[c].p) ? model.classes[c].min_len :
         model.classes[c].p;
@@ -1003,6 +1162,9 @@ module wtn_tb_top #(
              cover_inflight, cover_result_stalled, cover_cpl_stalled);
     $display("cover: FULL refused by the overflow bound %0d, the row bounds %0d, the density figure %0d",
              model.full_refused[0], model.full_refused[1], model.full_refused[2]);
+    if (unchecked_results > 0)
+      $display("results not compared, read through a slot stuck in three bits or more: %0d",
+               unchecked_results);
     if (latency_samples > 0)
       $display("latency %0d to %0d cycles over %0d results", latency_min, latency_max,
                latency_samples);

@@ -22,5 +22,6 @@ module tb_top_tests;
   top_reset u_reset ();
   top_fill u_fill ();
   top_flood u_flood ();
+  top_hard u_hard ();
 
 endmodule

@@ -1,0 +1,24 @@
+# Hard memory faults on the shared top-level builds, one case per plusarg.
+# CI runs the reduced size. The full-size cases (top_hard_disabled,
+# top_hard_flush, top_hard_churn) share the top_tests build and are run by
+# name with TESTS_ONLY.
+HARD_CASES := disabled flush churn
+
+define hard_test
+top_hard_$(1)_TOP   := tb_top_tests
+top_hard_$(1)_SRCS   = $$(TOP_TESTS_SRCS)
+top_hard_$(1)_FLAGS :=
+top_hard_$(1)_BUILD := top_tests
+top_hard_$(1)_ARGS  := +top_hard +CASE=$(1) $(2)
+
+TESTS += top_hard_$(1)_reduced
+top_hard_$(1)_reduced_TOP   := tb_top_tests
+top_hard_$(1)_reduced_SRCS   = $$(TOP_TESTS_SRCS)
+top_hard_$(1)_reduced_FLAGS  = $$(TOP_TESTS_REDUCED_FLAGS)
+top_hard_$(1)_reduced_BUILD  = $$(TOP_TESTS_REDUCED_BUILD)
+top_hard_$(1)_reduced_ARGS  := +top_hard +CASE=$(1) $(3)
+endef
+
+$(eval $(call hard_test,disabled,,))
+$(eval $(call hard_test,flush,,))
+$(eval $(call hard_test,churn,+OPS=400,+OPS=3000))
