@@ -201,7 +201,8 @@ top_hard     Hard faults. ``top_hard_disabled`` flips and sticks bits in both
              idle and, refilled, under saturating searches. The flush must
              complete within its bound for the rows that hold the VRF, every
              stuck way it wrote that reads back bad must be in the fault
-             queue, no healthy slot may be, the VRF must miss and the others
+             queue (unless an earlier report left it on the known-poison
+             list), no healthy slot may be, the VRF must miss and the others
              are checked route by route. The slot stuck in every bit still
              holds the flushed entry, so it is released after the first
              flush, before any search. ``top_hard_churn`` sticks slots of
