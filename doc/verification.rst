@@ -212,8 +212,9 @@ top_hard     Hard faults. ``top_hard_disabled`` flips and sticks bits in both
              scrubber on. Every command must complete within its bound, the
              scrubber must keep its pass time (reduced size), and the run
              ends with a flush of a VRF with stuck slots of its own. CI runs
-             the three at the reduced size, and the full-size cases of the
-             same names are run with ``TESTS_ONLY``.
+             the three at the reduced size and the first two at full size.
+             The full-size churn is run with
+             ``TESTS_ONLY=top_hard_churn``.
 top_reset    Reset with searches, commands and stalled outputs in flight, and
              in the middle of a command packet. Every ready and valid output
              low during reset, no stale result or completion, an s_axil read

@@ -1,10 +1,8 @@
 # Hard memory faults on the shared top-level builds, one case per plusarg.
-# CI runs the reduced size. The full-size cases (top_hard_disabled,
-# top_hard_flush, top_hard_churn) share the top_tests build and are run by
-# name with TESTS_ONLY.
-HARD_CASES := disabled flush churn
-
+# CI runs every case at the reduced size and the disabled and flush cases at
+# full size; the full-size churn is run by name (TESTS_ONLY=top_hard_churn).
 define hard_test
+$(if $(4),TESTS += top_hard_$(1))
 top_hard_$(1)_TOP   := tb_top_tests
 top_hard_$(1)_SRCS   = $$(TOP_TESTS_SRCS)
 top_hard_$(1)_FLAGS :=
@@ -19,6 +17,6 @@ top_hard_$(1)_reduced_BUILD  = $$(TOP_TESTS_REDUCED_BUILD)
 top_hard_$(1)_reduced_ARGS  := +top_hard +CASE=$(1) $(3)
 endef
 
-$(eval $(call hard_test,disabled,,))
-$(eval $(call hard_test,flush,,))
-$(eval $(call hard_test,churn,+OPS=400,+OPS=3000))
+$(eval $(call hard_test,disabled,,,ci))
+$(eval $(call hard_test,flush,,,ci))
+$(eval $(call hard_test,churn,+OPS=400,+OPS=3000,))
