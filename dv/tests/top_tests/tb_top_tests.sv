@@ -23,5 +23,6 @@ module tb_top_tests;
   top_fill u_fill ();
   top_flood u_flood ();
   top_cover u_cover ();
+  top_hard u_hard ();
 
 endmodule
