@@ -40,7 +40,7 @@ LEAD_TESTS  := top_lookup top_walk_chain top_lookup_reduced
 ORDER_ALL    = $(filter $(LEAD_TESTS),$(1)) $(filter-out $(LEAD_TESTS) top_%,$(1)) \
                $(filter-out $(LEAD_TESTS),$(filter top_%,$(1)))
 TEST_ORDER  := $(call ORDER_ALL,$(filter-out $(REGRESS_ONLY),$(TESTS)))
-REGRESS_ORDER := $(call ORDER_ALL,$(TESTS))
+REGRESS_ORDER := $(call ORDER_ALL,$(sort $(TESTS) $(REGRESS_ONLY)))
 
 SELECTED_TESTS := $(if $(TESTS_ONLY),$(TESTS_ONLY),$(TEST_ORDER))
 TEST_RESULTS   = $(addprefix $(TEST_OUT)/,$(addsuffix .result,$(SELECTED_TESTS)))
