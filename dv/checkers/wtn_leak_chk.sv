@@ -273,6 +273,7 @@ module wtn_leak_chk #(
   logic cpl_first;
   int committed[key_t];
   logic diagnostic = 1'b0;
+  logic copies_tracked;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -474,7 +475,6 @@ module wtn_leak_chk #(
   logic [OVF_DEPTH-1:0] ovf_valid;
   int ovf_count[key_t];
   bit short_keys[key_t];
-  logic copies_tracked;
   logic [NUM_BANKS*BO_BITS-1:0] tracked_owner;
   logic [NUM_CLASSES*CC_BITS-1:0] tracked_cfg;
   logic routes_whole;
