@@ -10,10 +10,22 @@ corners and constraints.
 ======== ======================================================= ===============================================
 Size     Parameters (others at their full defaults)              Used by
 ======== ======================================================= ===============================================
-full     none                                                    ``make synth``, unit by unit
+full     none                                                    ``make synth``, whole
 pnr      NUM_BANKS 2, SET_BITS 9, VRF_BITS 9, OVF_DEPTH 16       ``make pnr``, unit by unit; ``make synth-pnr``
                                                                  and ``make gatesim``, whole
 ======== ======================================================= ===============================================
+
+At full size the whole design is synthesized and timed before placement by
+``make synth``. It maps to 443,966 cells and 857,067.8 um2, with 544 fakeram7
+macros, in 85 minutes at a peak of 4.95 GB, and its worst setup slack at WC is
++917.1 ps with no failing path. The worst path runs from the write row of
+``wtn_slot_pipe`` to the write data of every bank's RAM, whose fanout of 16
+banks gives the flop a 2.2 ns clock-to-output delay before buffering. Among
+paths into flops the worst are ``wtn_slot_pipe`` to ``wtn_arb`` (+1,188.8 ps),
+inside ``wtn_ecc`` (+1,483.7 ps), ``wtn_cmp`` to ``wtn_ins`` (+1,526.7 ps), and
+``wtn_slot_pipe`` to the class occupancy registers of ``wtn_top`` itself
+(+1,835.2 ps). ``syn/sta.tcl`` reports these paths into flops apart from the
+RAM write data, whose endpoints fill the plain report.
 
 The pnr size synthesizes whole to about 118,000 cells, well past the 40,000 cells at
 which the flow takes a block at reduced sizes or unit by unit, and a layout of
@@ -126,7 +138,10 @@ The whole-design figures above were taken by the flow's synthesis and the
 OpenSTA script of ``make synth-pnr``, run by hand.
 
 The unit layouts of ``make pnr`` run one at a time, and each waits for 12 GB
-of free memory on the shared machine. Only wtn_sched has finished so far.
+of free memory on the shared machine. wtn_sched has finished. wtn_bank and
+wtn_cmd stopped in the timing repair of the clock-tree step with RSZ-0060
+(the repair reached its buffer limit), and the run was stopped while wtn_arb
+was in global routing, so the other units have no layout yet.
 
 ============== ======== ====== ===== ====== ======== ======= ======== ======= ===== ======== =====
 Unit           Area um2 Util % Cells Macros Setup WC Hold WC Setup BC Hold BC Nets  Unrouted DRC

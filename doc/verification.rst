@@ -273,10 +273,14 @@ property is also written as concurrent SVA in a bound checker, so it runs in
 every Verilator test that binds the unit. Each proof was shown to fail on a
 copy of the RTL with one line broken.
 
-CI runs every proof in ``dv/formal/<group>/``. The runs in
-``dv/formal/<group>/long/`` (engine_bound_del4 with its cover run, and
-slot_leak_resident) take too long for CI and are run by ``make formal-long``.
-Both targets print the wall and CPU time of each proof.
+CI runs every proof in ``dv/formal/<group>/``: walk_visible, key_sets,
+arb_longest, sched_wait, engine_bound_ins, engine_bound_ins_progress,
+engine_bound_del, slot_occ, slot_leak and cmd_order, about 10 CPU minutes in
+all. The runs in ``dv/formal/<group>/long/`` are left to ``make formal-long``
+to keep CI within its time: engine_bound_ins_limits (about 6.5 CPU minutes),
+engine_bound_ins_copies, the cover runs of both engines, engine_bound_del4
+with its cover run, and slot_leak_resident. Both targets print the wall and
+CPU time of each proof.
 
 =================== ================================= ===================== ======================================
 Proof               Property                          Engine, depth         Abstraction and what it leaves out
