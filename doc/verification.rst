@@ -574,7 +574,7 @@ are listed but not required.
 
 * lines or branches in total are below 90%;
 * a cover point was never hit, or an illegal bin was hit;
-* an exclusion matches no point;
+* an exclusion matches no point, or an excluded line or branch was reached;
 * a test of the run left no data file. A failing test listed in
   ``dv/known_issues.txt`` is named in the report and left out of the figures,
   because Verilator writes no data after ``$fatal``.
@@ -587,30 +587,29 @@ never move at run time. The default arms of the state cases of ``wtn_cmd``,
 ``wtn_ecc`` and ``wtn_eng_seq`` are reached only from codes 6 and 7 of their
 3-bit state registers, which no transition assigns and reset clears.
 
-The figures below were taken by ``make test COVERAGE=1`` and
-``make coverage COVERAGE_REUSE=1`` on seed 1 over 35 runs: every unit test
-and every reduced-configuration top-level test, ``top_smoke_reduced``
-included. The 21 full-size top-level runs (the shared ``top_tests`` build,
-``top_walk`` and ``top_smoke``) are not in them, because their instrumented
-build did not finish on a shared machine, so ``make coverage`` over the whole
-suite has not yet passed. Every unit not in the table reached 100% of its
-lines and branches. The SECDED encoder and the skew have no points left
-after the exclusions, and ``wtn_cmp_entry``, ``wtn_ovf_level`` and
-``wtn_popcount`` are continuous assignments with no points at all.
+The figures below were taken by the CI run of ``make test COVERAGE=1`` and
+``make coverage COVERAGE_REUSE=1`` on seed 1 over the 47 runs of ``make
+test``, at both configurations. The report was taken again on that run's
+data after the exclusion of the ECC state case's default arm was moved back
+to its line, which other changes had shifted onto live code. Every unit not
+in the table reached 100% of its lines and branches. The SECDED encoder and
+the skew have no points left after the exclusions, and ``wtn_cmp_entry``,
+``wtn_ovf_level`` and ``wtn_popcount`` are continuous assignments with no
+points at all. All 222 cover points were hit.
 
 =============== =============== ================ =====================================
 Unit            Lines           Branches         Unreached
 =============== =============== ================ =====================================
-wtn_del         283/291 (97.3%) 86/88 (97.7%)    the step after a key-row write when
+wtn_del         313/321 (97.5%) 92/94 (97.9%)    the step after a key-row write when
                                                  more rows or an overflow entry remain
-wtn_ecc         241/244 (98.8%) 76/79 (96.2%)    the lost-fault count saturating at
-                                                 65,535, an init-sweep request waiting
-                                                 for its grant, a bank-row response
-                                                 that is not OK
+wtn_ecc         256/259 (98.8%) 80/83 (96.4%)    the lost-fault count saturating, an
+                                                 init-sweep request waiting for its
+                                                 grant, a bank-row response that is
+                                                 not OK
 wtn_ecc_queue   33/35 (94.3%)   9/10 (90.0%)     two ports pushing the same row in
                                                  one cycle
 wtn_ins         262/262 (100%)  79/80 (98.8%)    the walk step writing its final row
-total           2268/2281       857/864
+total           2317/2330       871/878
                 (99.4%)         (99.2%)
 =============== =============== ================ =====================================
 

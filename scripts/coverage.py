@@ -282,9 +282,10 @@ def main():
         report.out(f"  {path}:{number}  {label:<18} {source_text(cache, path, number)}")
     if reached_excluded:
         report.out()
-        report.out("Excluded but reached (check the reason):")
+        report.out("Excluded but reached, so the exclusion is wrong or has moved off its line:")
         for path, number, kind in reached_excluded:
             report.out(f"  {path}:{number}  {kind:<12} {source_text(cache, path, number)}")
+        report.fail(f"{len(reached_excluded)} excluded lines or branches were reached")
 
     # Exclusions
     report.out()

@@ -122,7 +122,10 @@ register header. Every build product goes under `build/` (or `BUILD_DIR`).
 ## Measured results
 
 Every figure below was measured on seed 1 by the make target and test named
-in the last column.
+in the last column. The figures of `make regress`, `make churn`, `make fill`
+and `make flood` were taken before this release changed the flush sweep,
+repair of listed slots and searches while disabled, and those runs have not
+been repeated since.
 
 | Figure | Requirement | Measured | Target, test |
 | --- | --- | --- | --- |
@@ -146,11 +149,11 @@ in the last column.
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make test`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make test`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,968 flips and 11,427 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,085 cycles after the rate was written, bound 1,046,272 to 1,052,176 | `make flood`, top_flood_scrub_long |
-| RTL line and branch coverage | at least 90% each | COVERAGE_FIGURES | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
-| Test plan cover points | every point hit | COVER_FIGURES | `make coverage` |
-| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 64 rows (two draws of 30 and 4 rows that followed the walk and the sequencer): 59 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18); 16 run in CI | `make mutants MUTANT_IDS=all` (rows m01 to m34 from the last full run, the moved rows m05, m12, m15, m28, m42 to m45, m58 and m60 run again), `make mutants` |
-| Proofs of the requirements at the reduced size | five properties, each proof decided | 10 runs in CI pass; the delete engine's limit is also proved at four banks; depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | about 30 minutes and at most 100 CPU minutes | CI_FIGURES | `.ci/run` |
+| RTL line and branch coverage | at least 90% each | 99.4% of lines (2,317 of 2,330) and 99.2% of branches (871 of 878), merged over the 47 runs of `make test` at both configurations, 9 exclusions with their reasons in `dv/coverage/exclusions.txt` (report taken again on the CI run's data after one exclusion was moved back to its line) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
+| Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
+| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 64 rows (two draws of 30 and 4 rows that followed the walk and the sequencer): 59 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18); the 16 rows of CI all caught | `make mutants` (CI rows); m35 to m64 each run once on their tests; m01 to m34 as last run in full, with m05, m12, m15, m28, m42 to m45, m58 and m60 run again after their lines moved (m03, m59 and m61 to m64 moved too and were not run again) |
+| Proofs of the requirements at the reduced size | five properties, each proof decided | the 10 runs of CI pass (487 CPU seconds); the delete engine's limit is also proved at four banks; depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
+| CI time | about 30 minutes and at most 100 CPU minutes | 23.9 minutes of wall time and 111.8 CPU minutes (user and system time of the whole run, the package check included) on an 8-core machine; 52 passed, 0 failed | `.ci/run` |
 
 Synthesis of the whole design at full size (`make synth`, ASAP7, slow corner
 WC, 320 MHz, before placement, input and output delays of 625 ps maximum and
@@ -197,7 +200,11 @@ by review, with its reason.
   checked carries tag 0003 where 0000 was expected, at the right latency),
   while the same test passes on the RTL at that size; the cause is not found.
   gate-reset passes.
-- CI_TIME_ISSUE
+- CI takes 111.8 CPU minutes, against the target of at most 100 (and 23.9
+  minutes of wall time on 8 cores, within the half hour). Most of it is the
+  Verilator builds of the top-level harness: the full-size build with coverage
+  takes about 23 CPU minutes on its own. It has not been run on a 2-core
+  machine.
 - The walk proof (proof 1) runs on the insert engine against a model of the
   two banks and is bounded at depth 38, which covers walks of up to four
   moves; its depth-62 task, covering all eight, was run once outside CI.
