@@ -153,7 +153,7 @@ been repeated since.
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 64 rows (two draws of 30 and 4 rows that followed the walk and the sequencer): 59 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18); the 16 rows of CI all caught | `make mutants` (CI rows); m35 to m64 each run once on their tests; m01 to m34 as last run in full, with m05, m12, m15, m28, m42 to m45, m58 and m60 run again after their lines moved (m03, m59 and m61 to m64 moved too and were not run again) |
 | Proofs of the requirements at the reduced size | five properties, each proof decided | the 10 runs of CI pass (487 CPU seconds); the delete engine's limit is also proved at four banks; depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | about 30 minutes and at most 100 CPU minutes | 23.9 minutes of wall time and 111.8 CPU minutes (user and system time of the whole run, the package check included) on an 8-core machine; 52 passed, 0 failed | `.ci/run` |
+| CI time | about 30 minutes and at most 100 CPU minutes | 22.4 minutes of wall time and 108.2 CPU minutes (user and system time of every step, as `.ci/run` prints them) on an 8-core machine; 52 passed, 0 failed (an earlier run of the same steps: 23.9 minutes, 111.8 CPU minutes) | `.ci/run` |
 
 Synthesis of the whole design at full size (`make synth`, ASAP7, slow corner
 WC, 320 MHz, before placement, input and output delays of 625 ps maximum and
@@ -200,7 +200,7 @@ by review, with its reason.
   checked carries tag 0003 where 0000 was expected, at the right latency),
   while the same test passes on the RTL at that size; the cause is not found.
   gate-reset passes.
-- CI takes 111.8 CPU minutes, against the target of at most 100 (and 23.9
+- CI takes 108.2 CPU minutes, against the target of at most 100 (and 22.4
   minutes of wall time on 8 cores, within the half hour). Most of it is the
   Verilator builds of the top-level harness: the full-size build with coverage
   takes about 23 CPU minutes on its own. It has not been run on a 2-core
