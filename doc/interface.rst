@@ -152,9 +152,9 @@ offered load. While no search is waiting, maintenance uses every free cycle.
 
 Searches while disabled. A search accepted while STATUS.enabled is 0 returns a
 miss (hit 0, error 0) and reads neither a bank nor its default entry, because
-resident entries only have a meaning under the class layout that placed them. The enable is taken once,
-when the search is accepted, so a search accepted while disabled misses even
-if the engine is enabled before its result. A search accepted in the three
+resident entries only have a meaning under the class layout that placed them.
+The enable is taken once, when the search is accepted, so a search accepted
+while disabled misses even if the engine is enabled before its result. A search accepted in the three
 cycles before CTRL.enable is cleared may also return a miss.
 
 Consistency. Every search sees the table as it stood between two maintenance
@@ -261,7 +261,8 @@ Code   Status       Meaning
                     no route was added or removed (entries moved by the walks of a
                     multi-copy route's earlier copies may stay in their new rows)
 4      BAD_COMMAND  malformed packet, nothing changed
-5      DISABLED     well-formed command received while CTRL.enable is 0
+5      DISABLED     well-formed command decided while STATUS.enabled is 0
+                    (see Enable and idle)
 ====== ============ ==============================================================
 
 Command semantics
@@ -446,7 +447,7 @@ entry in bank b is index XOR H_b(VRF, fixed tag), where:
   is the finalizer below on a 32-bit unsigned x, with products taken modulo
   2^32.
 
-.. code-block:: none
+.. code-block:: text
 
    x = x ^ (x >> 16);  x = x * 0x85EBCA6B;  x = x ^ (x >> 13);
    x = x * 0xC2B2AE35;  x = x ^ (x >> 16)
@@ -495,14 +496,38 @@ Changing the layout. Class and ownership registers can be written only while
 CTRL.enable is 0 and STATUS.idle is 1; otherwise the write is refused with
 SLVERR and has no effect. The first enable after any class or ownership write
 clears every bank and the overflow store and zeroes the occupancy counters (the
-default table is kept). ``s_search_ready`` and ``s_cmd_tready`` are low while it
-runs (2^SET_BITS cycles) and STATUS.sweeping is 1.
+default table is kept). While it runs (2^SET_BITS cycles) STATUS.sweeping is
+1, ``s_search_ready`` is low and ``s_cmd_tready`` is low for the first beat of
+a packet. The later beats of a packet whose first beat was taken before the
+sweep are still accepted, and that command is decided as below.
 
 Enable and idle. Clearing CTRL.enable stops searches and new commands at
 once, and STATUS.enabled drops with it. A command already running completes
 normally, and commands started after the write complete with DISABLED.
-STATUS.idle reads 1 once no command is running and every search accepted
-before the disable has left the pipeline.
+STATUS.idle reads 1 once no command is running, every completion has been
+taken from ``m_cpl``, and every search accepted before the disable has left the
+pipeline. A completion held back by ``m_cpl_tready`` low therefore keeps idle at
+0 and class writes refused.
+
+A command is decided once its tlast beat has been taken and the completion of
+the command ahead of it has entered the completion queue. It runs when
+STATUS.enabled is 1 in that cycle and completes DISABLED otherwise, so a
+disable never stops a command part way.
+
+CTRL.enable may be set again while a command started before the disable is
+still running, that is, while the engine is disabled but not idle. The layout
+cannot have changed meanwhile, because class and ownership writes need
+STATUS.idle. The enable check therefore runs as usual, no clearing sweep is
+made, and STATUS.enabled rises as soon as the check has passed (see Access
+timing). The running command completes normally, and the commands behind it
+are decided after it and run normally too. Writing 1 to CTRL.enable while it
+already reads 1 changes nothing.
+
+When CTRL.enable is cleared while an enable waits for its clearing sweep, the
+sweep still runs exactly once, and a later enable waits for it to end rather
+than requesting another. A class or ownership write taken while that sweep
+runs (the engine is idle, so it is allowed) is kept, and the next enable
+clears the banks again after the running sweep.
 
 Registers
 ---------
@@ -553,14 +578,13 @@ Offset      Name             Access Reset        Contents
 STATUS.init_done is 1 once the init sweep after reset has ended. STATUS.enabled
 is the effective enable. It drops as soon as CTRL.enable is cleared, and rises
 after CTRL.enable is set once the enable check has passed and any clearing
-sweep has ended. Writes to DEF_CMD while DEF_STATUS.busy is 1, with a
-value other than 1 or 2, or with a VRF out of range, answer SLVERR. A
+sweep has ended. Writes to DEF_ADDR, DEF_DATA or DEF_CMD while
+DEF_STATUS.busy is 1, and writes to DEF_CMD with a value other than 1 or 2 or
+with a VRF out of range, answer SLVERR. A
 default-table access waits for the init sweep and then takes one maintenance
 cycle; DEF_STATUS.busy is 1 until it has been made. Fault queue entries for
 the default table use bank NUM_BANKS for IPv4 and NUM_BANKS+1 for IPv6, with
 the VRF as set and way 0.
-
-``irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE are both set.
 
 === ============== ==================================================
 n   Counter        Counts
@@ -577,9 +601,87 @@ n   Counter        Counts
 14  REPAIRS        rows rewritten by repair
 === ============== ==================================================
 
-Counters and occupancy registers return the value of one cycle between the
-read's address handshake and its data beat. Which of those cycles is free, so a
-count made during the read may or may not be included.
+Access timing
+~~~~~~~~~~~~~
+
+The read and write channels run side by side, so a read can be accepted in the
+same cycle as a write to the same or a related register. Every register
+follows one rule. A write takes effect at the end of the cycle before its
+response is first offered, and a read returns the registers as they stand in
+the cycle after its address handshake. Three effects come one cycle later than
+the rest: the removal of the fault queue head by FAULT_POP, the rise of
+STATUS.enabled after CTRL.enable is set with no clearing sweep needed, and the
+change of STATUS.density_warn after a class or ownership write.
+
+Let B be the first cycle in which a write's response is offered. B is two
+cycles after the later of the write's address and data handshakes, and three
+for a write of 1 to CTRL.enable while it reads 0. A read whose address is
+accepted in cycle X returns:
+
+============== ==================================================
+Read accepted  Returns
+============== ==================================================
+X <= B - 2     the state before the write
+X = B - 1      the state after the write, except the three later
+               effects, which are still as before
+X >= B         the state after the write
+============== ==================================================
+
+A read accepted in the same cycle as the write's last handshake therefore
+returns the state before the write, and a read issued after the write
+response has been received always sees the write.
+
+Fault queue. FAULT_POP removes the head at the end of cycle B. A read of
+FAULT_HEAD or FAULT_STAT accepted before B returns the queue before the pop,
+and one accepted in B or later returns it after. A driver that reads
+FAULT_HEAD, writes FAULT_POP and waits for the response before its next read
+thus never pops an entry it has not read and never reads one entry twice. A
+pop of an empty queue does nothing. The queue holds a slot at most once, so a
+fault of a slot that is already waiting is neither entered again nor counted
+as lost. A pop and a fault entering the queue in the same cycle both take
+effect:
+
+====================== ===================================================
+Queue before the cycle Outcome of a pop and a new fault
+====================== ===================================================
+not empty, not full    the head leaves, the fault joins the tail, and the
+                       entry count is unchanged
+full                   as above, and the fault is not counted as lost
+empty                  the pop does nothing and the fault becomes the head
+head is the same slot  the head leaves and the slot joins the tail again
+====================== ===================================================
+
+Counters. A count made in a cycle is included in a read accepted in that
+cycle or later. SEARCHES counts in the cycle in which the search is accepted
+on ``s_search``, and the other counters in the cycle in which the block sees
+the event, which is not tied to a port cycle. CNT_CLEAR zeroes every counter at
+the end of cycle B - 1. A count made in that cycle is cleared with the rest,
+and counts from cycle B on are kept. The clear wins over an increment and over
+saturation in the same cycle. Every event is thus either in the values cleared
+or in the counts after the clear, never in both and never in neither. For
+example, with a search accepted in every cycle, SEARCHES read with its address
+accepted in cycle X after the clear returns X - B + 1.
+
+Interrupts. ``irq`` is registered. It is high in every cycle that follows a
+cycle in which a bit is set in both IRQ_STATUS and IRQ_ENABLE, and low
+otherwise. fault_pending follows the fault queue and ignores writes. A
+write-1-to-clear of fault_overflow or report_dropped clears the bit at the end
+of cycle B - 1. An event of the same bit in that cycle or later leaves the bit
+set, and ``irq`` then stays high without a gap when the bit is enabled. An
+event in an earlier cycle is cleared with the bit, but it is still counted in
+FAULT_STAT (fault_overflow) or COUNTER DROPPED (report_dropped), so a driver
+that reads those before clearing loses no count. IRQ_ENABLE only gates
+``irq``. A status bit is set whatever the enable, so an IRQ_ENABLE write beside
+an event neither loses nor delays it, and ``irq`` rises in the cycle after the
+bit and its enable are both set.
+
+Default-table window. DEF_CMD starts one access, which is issued as one
+maintenance transaction while DEF_STATUS.busy is 1. DEF_ADDR and DEF_DATA are
+held while busy is 1, because writes to them are refused with SLVERR, so the
+access uses the VRF that DEF_CMD checked and the data as it stood when DEF_CMD
+was written. A read loads its result into DEF_DATA in the cycle in which busy
+drops. The access meets searches, repair and commands like any maintenance
+transaction (see Where requests meet).
 
 Reset and initialization
 ------------------------
@@ -714,24 +816,30 @@ error flag, and repair enters the slot in the fault queue.
 Where requests meet
 -------------------
 
+Requests that meet on one register, one row or one queue have these outcomes.
+Register accesses that meet each other or an event of the block are given
+under Registers (Access timing), and enable and disable under Classes (Enable
+and idle).
+
 ================================== =================================================
 Requests                           Outcome
 ================================== =================================================
-search and a write of its row      decided by cycle order; the search sees the row
-                                   before or after the write, never a mix
-DEF_CMD write and /0 command       both use maintenance cycles; the order is free
-                                   and each is applied whole
+search and a write of its row or   decided by cycle order; the search sees the
+default entry                      row or entry before or after the write, never
+                                   a mix
+DEF_CMD write and a /0 command or  both use maintenance cycles; for each default
+FLUSH_VRF of the same VRF          entry the order is free and each write is
+                                   applied whole
 two s_axil default accesses        the second is refused (SLVERR) while the first
                                    is busy
-counter read while it moves        the read returns the value of one cycle of the
-                                   read
+DEF_ADDR or DEF_DATA write while   refused (SLVERR), the access keeps the values
+DEF_STATUS.busy is 1               DEF_CMD started it with
 class write while enabled or busy  refused with SLVERR
-CTRL.enable cleared mid-command    the command completes normally, later ones
-                                   complete DISABLED
 repair and a command on one row    never interleaved; each finishes its
                                    read-modify-write before the other starts
-FAULT_POP while a fault arrives    the pop removes the old head, the new entry is
-                                   kept
+repair and DEF_CMD on one entry    never interleaved; repair reads and writes back
+                                   in one transaction, so it never writes back an
+                                   entry that DEF_CMD replaced in between
 ================================== =================================================
 
 Integration
@@ -779,7 +887,7 @@ the ram_tiled test and the macro build of make lint do.
 Sizes
 ~~~~~
 
-The block is verified at the full and reduced configurations of the parameter
+The block is tested at the full and reduced configurations of the parameter
 table above, and synthesized whole at a third size, the pnr size, for the
 layout. Other parameter sets have not been tested. VRF_BITS must not exceed
 SET_BITS, because the init sweep and the scrubber reach the default entries of
@@ -793,8 +901,9 @@ full    the defaults                                    make lint, make elab,
 reduced NUM_BANKS=2 SET_BITS=3 WAYS=2 V4_BITS=8         make lint, make elab,
         V6_BITS=8 VRF_BITS=2 NH_BITS=4 OVF_DEPTH=4      make test, make formal
         REPAIR_DEPTH=2
-pnr     NUM_BANKS=2 SET_BITS=9 VRF_BITS=9 OVF_DEPTH=16, make synth-pnr
-        the rest at full size
+pnr     NUM_BANKS=2 SET_BITS=9 VRF_BITS=9 OVF_DEPTH=16, make synth-pnr,
+        the rest at full size                           make pnr (unit by unit),
+                                                        make gatesim
 ======= =============================================== ===========================
 
 First runs
@@ -808,5 +917,7 @@ design into Yosys and fails on a latch, a combinational loop, an undriven or
 multiply driven net, or an initial value. ``make test TESTS_ONLY="regs"`` runs
 one test, and the regs test is a quick check that ``sw/wtn_regs.h`` matches the
 register map. The sign-off targets run outside CI and need ``FLOW_HOME`` set to
-the OpenROAD flow scripts: make synth at full size, unit by unit, then make
-synth-pnr on the whole design at the pnr size.
+the OpenROAD flow scripts. make synth synthesizes and times the whole design at
+full size and make synth-pnr the whole design at the pnr size. make pnr lays
+out each unit alone at the pnr size, and make gatesim simulates the netlist of
+make synth-pnr.

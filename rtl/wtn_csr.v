@@ -271,7 +271,8 @@ module wtn_csr #(
   wire def_cmd_ok = !def_busy && (w_data_reg == DEF_CMD_READ || w_data_reg == DEF_CMD_WRITE) &&
       {16'd0, def_vrf_reg} < VRFS;
 
-  wire refused = ((aw_class_cfg || aw_owner) && !layout_open) || (aw_def_cmd && !def_cmd_ok);
+  wire refused = ((aw_class_cfg || aw_owner) && !layout_open) || (aw_def_cmd && !def_cmd_ok) ||
+      ((aw_def_addr || aw_def_data) && def_busy);
   wire [1:0] write_resp = !aw_mapped ? RESP_DECERR :
       (w_strb_reg != 4'hF || aw_read_only || refused) ? RESP_SLVERR : RESP_OKAY;
 

@@ -1,28 +1,7 @@
 // Unit testbench for wtn_csr with models of the sweep and the maintenance port
 module tb_csr;
 
-`ifdef WTN_REDUCED
-  localparam NUM_BANKS = 2;
-  localparam SET_BITS = 3;
-  localparam WAYS = 2;
-  localparam V4_BITS = 8;
-  localparam V6_BITS = 8;
-  localparam VRF_BITS = 2;
-  localparam NH_BITS = 4;
-  localparam OVF_DEPTH = 4;
-  localparam REPAIR_DEPTH = 2;
-`else
-  localparam NUM_BANKS = 16;
-  localparam SET_BITS = 12;
-  localparam WAYS = 4;
-  localparam V4_BITS = 32;
-  localparam V6_BITS = 128;
-  localparam VRF_BITS = 10;
-  localparam NH_BITS = 20;
-  localparam OVF_DEPTH = 128;
-  localparam REPAIR_DEPTH = 4;
-`endif
-
+  `include "wtn_tb_sizes.svh"
   `include "wtn_defs.vh"
 
   localparam WATCHDOG_CYCLES = 2_000_000;
@@ -391,6 +370,8 @@ module tb_csr;
 
   // Counter events and their model
   bit events_on = 1'b0;
+  bit events_all = 1'b0;
+  logic [3:0] events_status = '0;
   longint unsigned counter_model[NUM_COUNTERS];
 
   task automatic model_clear();
@@ -416,7 +397,20 @@ module tb_csr;
       model_add(CNT_SCRUB_PASS, cnt_scrub_pass);
       model_add(CNT_REPAIRS, cnt_repair);
     end
-    if (events_on) begin
+    if (events_all) begin
+      cnt_search <= 1'b1;
+      cnt_res_push <= 1'b1;
+      cnt_res_hit <= 1'b1;
+      cnt_res_err <= 1'b1;
+      cpl_count_valid <= 1'b1;
+      cpl_count_status <= events_status;
+      cnt_maint_cmd <= 1'b1;
+      cnt_corr <= 8'd3;
+      cnt_unc <= 8'd2;
+      cnt_dropped <= 1'b1;
+      cnt_scrub_pass <= 1'b1;
+      cnt_repair <= 1'b1;
+    end else if (events_on) begin
       cnt_search <= $urandom_range(1);
       cnt_res_push <= $urandom_range(1);
       cnt_res_hit <= $urandom_range(1);
@@ -446,6 +440,163 @@ module tb_csr;
 
   int unsigned pops = 0;
   always @(posedge clk) if (fault_pop) pops++;
+
+  // Cycle stamps for the same-cycle checks. The count moves by nonblocking
+  // assignment, so a process woken by a rising edge reads the number of the
+  // cycle that edge ends, and one woken by a falling edge the current cycle.
+  int unsigned tick = 0;
+  always @(posedge clk) tick <= tick + 1;
+
+  // Counter inputs per cycle, for sums over a stretch of cycles
+  int unsigned amount_log[int unsigned][NUM_COUNTERS];
+
+  function automatic int unsigned event_amount(input int counter);
+    if (counter == CNT_SEARCHES) return cnt_search;
+    if (counter == CNT_HITS) return cnt_res_push && cnt_res_hit;
+    if (counter == CNT_ERR_RESULTS) return cnt_res_push && cnt_res_err;
+    if (counter >= CNT_CMD_STATUS && counter < CNT_CMD_STATUS + NUM_STATUS)
+      return cpl_count_valid && cpl_count_status == 4'(counter - CNT_CMD_STATUS);
+    if (counter == CNT_MAINT_CMD) return cnt_maint_cmd;
+    if (counter == CNT_CORRECTED) return cnt_corr;
+    if (counter == CNT_UNCORR) return cnt_unc;
+    if (counter == CNT_DROPPED) return cnt_dropped;
+    if (counter == CNT_SCRUB_PASS) return cnt_scrub_pass;
+    if (counter == CNT_REPAIRS) return cnt_repair;
+    return 0;
+  endfunction
+
+  bit amount_log_on = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n && amount_log_on)
+      for (int counter = 0; counter < NUM_COUNTERS; counter++)
+        amount_log[tick][counter] = event_amount(counter);
+  end
+
+  function automatic longint unsigned amount_sum(input int counter, input int unsigned first,
+                                                 input int unsigned last);
+    longint unsigned sum = 0;
+    for (int unsigned stamp = first; stamp <= last; stamp++)
+      if (amount_log.exists(stamp)) sum += amount_log[stamp][counter];
+    return sum > 32'hffff_ffff ? 32'hffff_ffff : sum;
+  endfunction
+
+  // A write with its address and data offered together, and a read whose
+  // address is offered a given number of cycles later. Both channels are
+  // idle on entry, so the write is taken in the first cycle and the read in
+  // the cycle asked for.
+  task automatic collide(input logic [11:0] write_addr, input logic [31:0] write_data,
+                         input logic [11:0] read_addr, input int unsigned offset,
+                         output logic [31:0] read_data, output int unsigned response_cycle,
+                         output int unsigned read_cycle);
+    bit aw_done, w_done, ar_done, b_done, r_done;
+    int unsigned start;
+    int unsigned guard;
+    aw_done = 0;
+    w_done = 0;
+    ar_done = 0;
+    b_done = 0;
+    r_done = 0;
+    guard = 0;
+    @(negedge clk);
+    start = tick;
+    s_axil_bready = 1'b1;
+    s_axil_rready = 1'b1;
+    while (!(b_done && r_done)) begin
+      s_axil_awvalid = !aw_done;
+      s_axil_awaddr  = write_addr;
+      s_axil_wvalid  = !w_done;
+      s_axil_wdata   = write_data;
+      s_axil_wstrb   = 4'hf;
+      s_axil_arvalid = !ar_done && tick >= start + offset;
+      s_axil_araddr  = read_addr;
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1'b1;
+      if (s_axil_arvalid && s_axil_arready) begin
+        ar_done = 1'b1;
+        read_cycle = tick;
+      end
+      if (s_axil_bvalid && !b_done) begin
+        b_done = 1'b1;
+        response_cycle = tick;
+        if (s_axil_bresp !== OKAY) fail($sformatf("write to %h answered %0d", write_addr,
+                                                  s_axil_bresp));
+      end
+      if (s_axil_rvalid && !r_done) begin
+        r_done = 1'b1;
+        read_data = s_axil_rdata;
+      end
+      @(negedge clk);
+      if (++guard > 300) begin
+        fail("write and read side by side never finished");
+        break;
+      end
+    end
+    if (!(aw_done && w_done) || start + offset != read_cycle)
+      fail($sformatf("side by side: write taken late or read taken in cycle %0d, not %0d",
+                     read_cycle, start + offset));
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready  = 1'b0;
+    s_axil_rready  = 1'b0;
+  endtask
+
+  // A read whose address cycle is returned
+  task automatic read_stamped(input logic [11:0] addr, output logic [31:0] data,
+                              output int unsigned read_cycle);
+    int unsigned guard = 0;
+    bit taken = 1'b0;
+    @(negedge clk);
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = addr;
+    s_axil_rready  = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (s_axil_arvalid && s_axil_arready) begin
+        read_cycle = tick;
+        taken = 1'b1;
+      end
+      if (s_axil_rvalid) begin
+        data = s_axil_rdata;
+        if (s_axil_rresp !== OKAY) fail($sformatf("read of %h answered %0d", addr, s_axil_rresp));
+        break;
+      end
+      @(negedge clk);
+      if (taken) s_axil_arvalid = 1'b0;
+      if (++guard > 100) begin
+        fail("stamped read never answered");
+        break;
+      end
+    end
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b0;
+  endtask
+
+  // What a read in cycle read_cycle returns, from the access timing rule
+  function automatic bit sees_write(input int unsigned read_cycle, input int unsigned response_cycle,
+                                    input bit late);
+    return late ? read_cycle >= response_cycle : read_cycle + 1 >= response_cycle;
+  endfunction
+
+  // Fault queue model behind FAULT_HEAD, FAULT_STAT and fault_pop
+  bit fault_model_on = 1'b0;
+  logic [28:0] fault_model[$];
+
+  always @(posedge clk) begin
+    if (fault_model_on) begin
+      if (fault_pop && fault_model.size() != 0) void'(fault_model.pop_front());
+      fault_valid <= fault_model.size() != 0;
+      fault_count <= 5'(fault_model.size());
+      {fault_bank, fault_way, fault_set} <= fault_model.size() != 0 ? fault_model[0] : '0;
+    end
+  end
+
+  function automatic logic [31:0] head_word(input int unsigned index);
+    if (index >= fault_model.size()) return 32'd0;
+    return {1'b1, 2'd0, fault_model[index]};
+  endfunction
 
   // Watchdog
   always @(posedge clk) begin
@@ -949,6 +1100,11 @@ module tb_csr;
     write_expect(REG_DEF_CMD, 32'd2, SLVERR);
     read_reg(REG_DEF_STATUS, value);
     if (!value[0]) fail("DEF_STATUS.busy low while the request waits");
+
+    // The window is held while the access waits
+    write_expect(REG_DEF_ADDR, 32'(VRFS + 1), SLVERR);
+    write_expect(REG_DEF_DATA, 32'h8000_0123, SLVERR);
+    read_expect(REG_DEF_ADDR, 32'd0);
     ready_percent = 60;
     wait_default_idle();
     read_expect(REG_DEF_DATA, {def_valid[0][0], 31'(def_nh[0][0])});
@@ -1167,6 +1323,305 @@ module tb_csr;
     if (irq) fail("irq stayed after W1C");
     write_expect(REG_IRQ_STATUS, 32'h3, OKAY);
     read_expect(REG_IRQ_STATUS, 32'h0);
+
+    // Reads side by side with writes, each against the access timing rule
+    begin
+      logic [31:0] old_value;
+      logic [31:0] new_value;
+      logic [31:0] seen;
+      int unsigned response;
+      int unsigned read_at;
+      int unsigned clears;
+      int unsigned early_reads;
+      int unsigned between_reads;
+      logic [7:0] density_before;
+      logic [7:0] density_after;
+      logic [31:0] class_word;
+      layout_t changed;
+
+      // Plain registers, read from the write's own cycle to two cycles after it
+      early_reads = 0;
+      between_reads = 0;
+      for (int offset = 0; offset < 4; offset++) begin
+        read_reg(REG_SCRUB_RATE, old_value);
+        new_value = $urandom();
+        collide(REG_SCRUB_RATE, new_value, REG_SCRUB_RATE, offset, seen, response, read_at);
+        if (response != read_at - offset + 2) fail("SCRUB_RATE response not two cycles after");
+        expect_equal($sformatf("SCRUB_RATE read %0d cycles into its write", offset), seen,
+                     sees_write(read_at, response, 1'b0) ? new_value : old_value);
+        if (read_at + 2 <= response) early_reads++;
+        if (read_at + 1 == response) between_reads++;
+        read_reg(REG_IRQ_ENABLE, old_value);
+        new_value = 32'($urandom_range(7));
+        collide(REG_IRQ_ENABLE, new_value, REG_IRQ_ENABLE, offset, seen, response, read_at);
+        expect_equal($sformatf("IRQ_ENABLE read %0d cycles into its write", offset), seen,
+                     sees_write(read_at, response, 1'b0) ? new_value : old_value);
+      end
+      if (early_reads == 0 || between_reads == 0) fail("side-by-side reads missed a case");
+      write_expect(REG_SCRUB_RATE, 32'd256, OKAY);
+      write_expect(REG_IRQ_ENABLE, 32'd0, OKAY);
+
+      // CTRL and STATUS: enabled drops with the write and rises one cycle later
+      try_layout(good_layout(), "layout for the side-by-side enables");
+      clears = clear_requests;
+      for (int offset = 0; offset < 5; offset++) begin
+        collide(REG_CTRL, 32'd0, REG_STATUS, offset, seen, response, read_at);
+        if (seen[4] !== !sees_write(read_at, response, 1'b0))
+          fail($sformatf("STATUS.enabled %0d read %0d cycles into a disable", seen[4], offset));
+        repeat (2) @(posedge clk);
+        collide(REG_CTRL, 32'd1, REG_STATUS, offset, seen, response, read_at);
+        if (response != read_at - offset + 3) fail("enable response not three cycles after");
+        if (seen[4] !== sees_write(read_at, response, 1'b1))
+          fail($sformatf("STATUS.enabled %0d read %0d cycles into an enable", seen[4], offset));
+        collide(REG_CTRL, 32'd0, REG_CTRL, offset, seen, response, read_at);
+        if (seen[0] !== !sees_write(read_at, response, 1'b0))
+          fail($sformatf("CTRL %0d read %0d cycles into a disable", seen[0], offset));
+        collide(REG_CTRL, 32'd1, REG_CTRL, offset, seen, response, read_at);
+        if (seen[0] !== sees_write(read_at, response, 1'b0))
+          fail($sformatf("CTRL %0d read %0d cycles into an enable", seen[0], offset));
+      end
+      if (clear_requests != clears) fail("an enable with an unchanged layout cleared the banks");
+
+      // Enable again while a command from old_value the disable still runs
+      write_expect(REG_CTRL, 32'd0, OKAY);
+      @(negedge clk);
+      cmd_busy = 1'b1;
+      read_reg(REG_STATUS, seen);
+      if (seen[4] || seen[1]) fail($sformatf("STATUS %h while disabled and busy", seen));
+      write_expect(REG_CTRL, 32'd1, OKAY);
+      read_reg(REG_STATUS, seen);
+      if (!seen[4] || seen[1] || seen[2] || !enabled)
+        fail($sformatf("STATUS %h new_value enabling beside a running command", seen));
+      read_expect(REG_CTRL, 32'd1);
+      if (clear_requests != clears) fail("enabling beside a running command cleared the banks");
+      @(negedge clk);
+      cmd_busy = 1'b0;
+
+      // A class write during a sweep left running by a disable is kept
+      layout = good_layout();
+      class_word = {layout.on[0], 7'd0, 8'(layout.index_end[0]), 8'(layout.max_len[0]),
+                    8'(layout.min_len[0])};
+      write_expect(REG_CTRL, 32'd0, OKAY);
+      write_expect(REG_CLASS_BASE, class_word, OKAY);
+      sweep_delay = 2;
+      write_expect(REG_CTRL, 32'd1, OKAY);
+      while (!sweeping) @(posedge clk);
+      write_expect(REG_CTRL, 32'd0, OKAY);
+      write_expect(REG_CLASS_BASE, class_word, OKAY);
+      if (!sweeping) fail("the sweep ended old_value the class write; the case was not reached");
+      write_expect(REG_CTRL, 32'd1, OKAY);
+      while (sweeping) begin
+        @(posedge clk);
+        if (clear_requests != clears + 1) fail("second clear requested during the first sweep");
+      end
+      wait_enabled();
+      if (clear_requests != clears + 2)
+        fail($sformatf("%0d clears for a class write during a sweep, expected 2",
+                       clear_requests - clears));
+      sweep_delay = 4;
+
+      // density_warn follows a class write one cycle new_value the rest
+      write_expect(REG_CTRL, 32'd0, OKAY);
+      changed = good_layout();
+      changed.on[2] = 1'b1;
+      changed.min_len[2] = 1;
+      changed.max_len[2] = 2;
+      changed.index_end[2] = SET_BITS;
+      density_before = reference_density(good_layout());
+      density_after = reference_density(changed);
+      if (density_before == density_after) fail("class 2 write leaves density_warn alone");
+      for (int offset = 0; offset < 4; offset++) begin
+        collide(REG_CLASS_BASE + 12'(2 * REG_CLASS_STRIDE), {1'b1, 7'd0, 8'(SET_BITS), 8'd2, 8'd1},
+                REG_STATUS, offset, seen, response, read_at);
+        expect_equal($sformatf("density_warn read %0d cycles into a class write", offset),
+                     32'(seen[15:8]),
+                     32'(sees_write(read_at, response, 1'b1) ? density_after : density_before));
+        write_expect(REG_CLASS_BASE + 12'(2 * REG_CLASS_STRIDE), 32'd0, OKAY);
+        repeat (2) @(posedge clk);
+      end
+
+      // DEF_STATUS.busy follows DEF_CMD like any register
+      write_expect(REG_DEF_ADDR, 32'd0, OKAY);
+      for (int offset = 0; offset < 4; offset++) begin
+        ready_percent = 0;
+        repeat (2) @(posedge clk);
+        collide(REG_DEF_CMD, 32'd1, REG_DEF_STATUS, offset, seen, response, read_at);
+        if (seen[0] !== sees_write(read_at, response, 1'b0))
+          fail($sformatf("DEF_STATUS.busy %0d read %0d cycles into DEF_CMD", seen[0], offset));
+        ready_percent = 60;
+        wait_default_idle();
+      end
+    end
+
+    // Fault queue: a pop beside reads of FAULT_HEAD and FAULT_STAT
+    begin
+      logic [31:0] seen;
+      int unsigned response;
+      int unsigned read_at;
+      logic [31:0] head_before;
+      logic [31:0] head_after;
+      int unsigned count_before;
+      @(negedge clk);
+      fault_model.delete();
+      for (int entry = 0; entry < 10; entry++)
+        fault_model.push_back({5'(entry % (NUM_BANKS + 2)), 8'(entry), 16'($urandom())});
+      fault_lost = 16'h0042;
+      fault_model_on = 1'b1;
+      repeat (2) @(posedge clk);
+      for (int offset = 0; offset < 4; offset++) begin
+        for (int which = 0; which < 2; which++) begin
+          head_before = head_word(0);
+          head_after = head_word(1);
+          count_before = fault_model.size();
+          collide(REG_FAULT_POP, $urandom(), which ? REG_FAULT_STAT : REG_FAULT_HEAD, offset, seen,
+                  response, read_at);
+          if (which == 0)
+            expect_equal($sformatf("FAULT_HEAD read %0d cycles into a pop", offset), seen,
+                         sees_write(read_at, response, 1'b1) ? head_after : head_before);
+          else
+            expect_equal($sformatf("FAULT_STAT read %0d cycles into a pop", offset), seen, {
+                         16'h0042, 11'd0,
+                         5'(sees_write(read_at, response, 1'b1) ? count_before - 1 : count_before)});
+          if (fault_model.size() != count_before - 1) fail("a pop beside a read was lost");
+        end
+      end
+      @(negedge clk);
+      fault_model_on = 1'b0;
+      fault_valid = 1'b0;
+      fault_count = '0;
+      fault_lost = '0;
+    end
+
+    // Counters: a clear beside increments of every counter and a read
+    begin
+      logic [31:0] seen;
+      int unsigned response;
+      int unsigned read_at;
+      int unsigned first;
+      int read_counter;
+      events_on = 1'b0;
+      write_expect(REG_CNT_CLEAR, 32'd1, OKAY);
+      for (int trial = 0; trial <= NUM_STATUS; trial++) begin
+        amount_log.delete();
+        @(negedge clk);
+        events_status = 4'(trial % NUM_STATUS);
+        first = tick;
+        amount_log_on = 1'b1;
+        events_all = 1'b1;
+        repeat ($urandom_range(3, 20)) @(posedge clk);
+
+        // The last trial starts from saturated counters
+        if (trial == NUM_STATUS) begin
+          @(negedge clk);
+          for (int counter = 0; counter < NUM_COUNTERS; counter++)
+            dut.counters_reg[counter*COUNTER_BITS+:COUNTER_BITS] = 32'hffff_ffff;
+        end
+        read_counter = $urandom_range(NUM_COUNTERS - 1);
+        collide(REG_CNT_CLEAR, 32'd1, REG_CNT_BASE + 12'(4 * read_counter), trial % 4, seen,
+                response, read_at);
+        if (trial == NUM_STATUS)
+          expect_equal("saturated counter read beside a clear", seen,
+                       sees_write(read_at, response, 1'b0) ?
+                       32'(amount_sum(read_counter, response, read_at)) : 32'hffff_ffff);
+        else
+          expect_equal($sformatf("counter %0d read %0d cycles into a clear", read_counter,
+                                 trial % 4), seen,
+                       32'(amount_sum(read_counter,
+                                      sees_write(read_at, response, 1'b0) ? response : first,
+                                      read_at)));
+        for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+          begin
+            bit other_status;
+            other_status = counter >= CNT_CMD_STATUS && counter < CNT_CMD_STATUS + NUM_STATUS &&
+                counter - CNT_CMD_STATUS != trial % NUM_STATUS;
+            if (!other_status && amount_log[response-1][counter] == 0)
+              fail($sformatf("counter %0d had no count in the clear cycle", counter));
+          end
+          read_stamped(REG_CNT_BASE + 12'(4 * counter), seen, read_at);
+          expect_equal($sformatf("counter %0d after a clear beside its count", counter), seen,
+                       32'(amount_sum(counter, response, read_at)));
+        end
+        @(negedge clk);
+        events_all = 1'b0;
+        repeat (2) @(posedge clk);
+        amount_log_on = 1'b0;
+        write_expect(REG_CNT_CLEAR, 32'd1, OKAY);
+      end
+      amount_log.delete();
+    end
+
+    // Interrupts: a write-1-to-clear beside a new event of the same bit
+    begin
+      logic [31:0] seen;
+      int unsigned response;
+      int unsigned read_at;
+      bit irq_low;
+      bit irq_log[int unsigned];
+      write_expect(REG_IRQ_STATUS, 32'h6, OKAY);
+      for (int trial = 0; trial < 2; trial++) begin
+        // trial 0 keeps fault_overflow, trial 1 keeps report_dropped
+        write_expect(REG_IRQ_ENABLE, trial ? 32'h4 : 32'h2, OKAY);
+        @(negedge clk);
+        fault_overflow = 1'b1;
+        report_dropped = 1'b1;
+        @(negedge clk);
+        fault_overflow = 1'b0;
+        report_dropped = 1'b0;
+        repeat (3) @(posedge clk);
+        if (!irq) fail("irq low with an enabled event");
+        irq_low = 1'b0;
+        fork
+          collide(REG_IRQ_STATUS, 32'h6, REG_IRQ_STATUS, 3, seen, response, read_at);
+          begin
+            // The other bit's event comes in the write's own cycle, this one's a cycle later
+            wait (s_axil_awvalid);
+            if (trial) fault_overflow = 1'b1;
+            else report_dropped = 1'b1;
+            @(negedge clk);
+            fault_overflow = !trial;
+            report_dropped = trial;
+            @(negedge clk);
+            fault_overflow = 1'b0;
+            report_dropped = 1'b0;
+          end
+          repeat (12) begin
+            @(posedge clk);
+            if (!irq) irq_low = 1'b1;
+          end
+        join
+        if (response != read_at - 3 + 2) fail("IRQ_STATUS response not two cycles after");
+        expect_equal($sformatf("IRQ_STATUS after a clear beside event %0d", trial), seen,
+                     trial ? 32'h4 : 32'h2);
+        if (irq_low) fail("irq dropped for an event beside its clear");
+        write_expect(REG_IRQ_STATUS, 32'h6, OKAY);
+        read_expect(REG_IRQ_STATUS, 32'h0);
+      end
+
+      // An enable written beside an event: irq rises the cycle after both are set
+      write_expect(REG_IRQ_ENABLE, 32'h0, OKAY);
+      repeat (2) @(posedge clk);
+      irq_log.delete();
+      fork
+        collide(REG_IRQ_ENABLE, 32'h2, REG_IRQ_STATUS, 3, seen, response, read_at);
+        begin
+          wait (s_axil_awvalid);
+          @(negedge clk);
+          fault_overflow = 1'b1;
+          @(negedge clk);
+          fault_overflow = 1'b0;
+        end
+        repeat (10) begin
+          @(posedge clk);
+          irq_log[tick] = irq;
+        end
+      join
+      expect_equal("IRQ_STATUS after an event beside its enable", seen, 32'h2);
+      if (irq_log[response] !== 1'b0 || irq_log[response+1] !== 1'b1)
+        fail($sformatf("irq %0d then %0d around an enable beside its event", irq_log[response],
+                       irq_log[response+1]));
+      write_expect(REG_IRQ_STATUS, 32'h6, OKAY);
+      write_expect(REG_IRQ_ENABLE, 32'h0, OKAY);
+    end
 
     // Reset in the middle of a default access and an enable
     write_expect(REG_SCRUB_RATE, 32'd5, OKAY);

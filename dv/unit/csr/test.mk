@@ -9,3 +9,9 @@ csr_reduced_TOP   := tb_csr
 csr_reduced_SRCS  := $(csr_SRCS)
 csr_reduced_FLAGS := -DWTN_REDUCED
 csr_reduced_ARGS  :=
+
+TESTS += csr_fault
+csr_fault_TOP   := tb_csr_fault
+csr_fault_SRCS  := rtl/wtn_ecc_fault.v dv/unit/csr/tb_csr_fault.sv
+csr_fault_FLAGS :=
+csr_fault_ARGS  :=
