@@ -407,6 +407,140 @@ module top_corner;
       probe(0, VRF_KEPT, `WTN_SIZE(v4(20, 1, 1, 1), r8('h05)), 1, LEAF, 970);
   endtask
 
+`ifdef WTN_REDUCED
+  // Late-failure case: results, those that hit at its length, and searches
+  // accepted while a command was open
+  bit late_watch = 0;
+  int late_results = 0;
+  int late_hits = 0;
+  int late_inflight = 0;
+  bit late_polling = 0;
+  bit late_copy_seen = 0;
+
+  always @(posedge tb_top_tests.h.clk)
+    if (late_watch) begin
+      if (tb_top_tests.h.m_result_valid && tb_top_tests.h.m_result_ready) begin
+        late_results++;
+        if (tb_top_tests.h.m_result_hit && tb_top_tests.h.m_result_len == 4) late_hits++;
+      end
+      if (tb_top_tests.h.s_search_valid && tb_top_tests.h.s_search_ready &&
+          tb_top_tests.h.model.pending.size() > 0)
+        late_inflight++;
+    end
+
+  function automatic int free_ways(bit [ROW_BITS-1:0] row);
+    int count;
+    count = 0;
+    for (int w = 0; w < WAYS; w++) if (!row[w*SLOT_BITS+63]) count++;
+    return count;
+  endfunction
+
+  function automatic bit same_data(bit [ROW_BITS-1:0] a, bit [ROW_BITS-1:0] b);
+    for (int w = 0; w < WAYS; w++) if (a[w*SLOT_BITS+:64] != b[w*SLOT_BITS+:64]) return 0;
+    return 1;
+  endfunction
+
+  // A /4 of two copies whose second copy finds its one row full, with the
+  // overflow store full, completes FULL. The scoreboard accepts the route from
+  // a command in flight whatever its status, so the results of searches in
+  // the first copy's block are counted here, and none may hit at /4.
+  task automatic late_copy_full();
+    localparam int LEN = 4;
+    int vrf, base, bank0, set0, bank1, set1;
+    int rows[$];
+    addr_t probes[$];
+    logic [31:0] count;
+    bit [ROW_BITS-1:0] row, start_row;
+    key_t key;
+    bit found;
+
+    // An absent /4 whose first copy has room, and addresses of that copy's
+    // block that no route of /4 or longer covers
+    found = 0;
+    for (int v = 0; v < VRFS && !found; v++)
+      for (int b = 0; b < 16 && !found; b++) begin
+        key = make_key(0, v, LEN, r8(b << 4));
+        if (tb_top_tests.h.model.present(key)) continue;
+        tb_top_tests.h.model.candidate_rows(key, V4_CLASS, 2, rows);
+        if (rows.size() != 2 || rows[0] == rows[1]) continue;
+        tb_top_tests.h.bd_read_row(rows[0] / SETS, rows[0] % SETS, row);
+        if (free_ways(row) == 0) continue;
+        probes.delete();
+        for (int k = 0; k < 8; k++)
+          if (tb_top_tests.h.model.lookup(0, v, r8((b << 4) | k)).len < LEN)
+            probes.push_back(r8((b << 4) | k));
+        if (probes.size() < 2) continue;
+        vrf = v;
+        base = b;
+        found = 1;
+      end
+    if (!found) begin
+      tb_top_tests.h.fail("no /4 with room for its first copy for the late-failure case");
+      return;
+    end
+    bank0 = rows[0] / SETS;
+    set0 = rows[0] % SETS;
+    bank1 = rows[1] / SETS;
+    set1 = rows[1] % SETS;
+
+    // The second copy's row filled with /8 routes of its block
+    for (int i = 0; i < 8; i++) begin
+      tb_top_tests.h.bd_read_row(bank1, set1, row);
+      if (free_ways(row) == 0) break;
+      if (tb_top_tests.h.model.present(make_key(0, vrf, 8, r8((base << 4) | 8 | i)))) continue;
+      tb_top_tests.h.insert(0, vrf, 8, r8((base << 4) | 8 | i), 10 + i);
+      tb_top_tests.h.wait_cmds();
+    end
+    tb_top_tests.h.bd_read_row(bank1, set1, row);
+    if (free_ways(row) != 0) tb_top_tests.h.fail("row of the second copy not filled");
+
+    // Overflow store filled with IPv6 routes that no class covers
+    tb_top_tests.h.read_ok(REG_OVF_COUNT, count);
+    for (int i = 0; i < 256 && count < OVF_DEPTH; i++) begin
+      if (tb_top_tests.h.model.present(make_key(1, vrf, 8, r8(i)))) continue;
+      tb_top_tests.h.insert(1, vrf, 8, r8(i), 1300 + i);
+      tb_top_tests.h.wait_cmds();
+      tb_top_tests.h.read_ok(REG_OVF_COUNT, count);
+    end
+    if (count != OVF_DEPTH) tb_top_tests.h.fail($sformatf("OVF_COUNT %0d, store not full", count));
+
+    // The insert under back-to-back searches of the first copy's block, with
+    // the first copy's row watched through the backdoor
+    tb_top_tests.h.bd_read_row(bank0, set0, start_row);
+    late_results = 0;
+    late_hits = 0;
+    late_inflight = 0;
+    late_copy_seen = 0;
+    late_polling = 1;
+    late_watch = 1;
+    fork
+      while (late_polling) begin
+        bit [ROW_BITS-1:0] seen_row;
+        @(negedge tb_top_tests.h.clk);
+        tb_top_tests.h.bd_read_row(bank0, set0, seen_row);
+        if (!same_data(seen_row, start_row)) late_copy_seen = 1;
+      end
+    join_none
+    tb_top_tests.h.insert(0, vrf, LEN, r8(base << 4), 9);
+    for (int i = 0; i < 300; i++) tb_top_tests.h.search_now(0, vrf, probes[i%probes.size()]);
+    expect_status(ST_FULL);
+    tb_top_tests.h.wait_results();
+    late_watch = 0;
+    late_polling = 0;
+    @(posedge tb_top_tests.h.clk);
+    $display("[%0d] late copy: vrf %0d %s/4 FULL, first copy %s, %0d of %0d results at /4, %s",
+             tb_top_tests.h.cycle, vrf, addr_str(0, r8(base << 4)),
+             late_copy_seen ? "written and taken out" : "never written", late_hits, late_results,
+             $sformatf("%0d searches while it ran", late_inflight));
+    if (late_inflight == 0) tb_top_tests.h.fail("no search accepted while the insert ran");
+    if (late_hits != 0)
+      tb_top_tests.h.fail($sformatf("%0d searches saw a /4 whose insert completed FULL", late_hits));
+    tb_top_tests.h.bd_read_row(bank0, set0, row);
+    if (!same_data(row, start_row))
+      tb_top_tests.h.fail("row of the first copy changed by an insert that completed FULL");
+  endtask
+`endif
+
   initial if ($test$plusargs("top_corner")) begin
     tb_top_tests.h.max_cycles = 2_000_000;
     tb_top_tests.h.start();
@@ -438,6 +572,9 @@ module top_corner;
     overflow_full();
     slot_access();
     flush_vrf();
+`ifdef WTN_REDUCED
+    late_copy_full();
+`endif
 
     tb_top_tests.h.search_rate = 50;
     repeat (3000) @(posedge tb_top_tests.h.clk);

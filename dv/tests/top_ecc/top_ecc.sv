@@ -306,6 +306,23 @@ module top_ecc;
     repeat (200) @(posedge tb_top_tests.h.clk);
     expect_fault(NUM_BANKS + 1, 0, 0);
     tb_top_tests.h.write_ok(REG_FAULT_POP, 1);
+
+    // A write of the IPv4 default of the same VRF leaves the bad IPv6 entry as
+    // it was, still flagged and still on the known-poison list
+    begin
+      bit [DEF_BITS-1:0] entry;
+      tb_top_tests.h.modify(0, 0, 0, '0, 103);
+      tb_top_tests.h.wait_cmds();
+      repeat (4) tb_top_tests.h.search_now(1, 0, random_addr(1));
+      repeat (200) @(posedge tb_top_tests.h.clk);
+      tb_top_tests.h.bd_read_def(1, 0, entry);
+      if (entry != faults[0].faulty_def)
+        tb_top_tests.h.fail("IPv6 default entry changed by a write of the IPv4 default");
+      tb_top_tests.h.read_ok(REG_FAULT_STAT, value);
+      if (value[4:0] != 0)
+        tb_top_tests.h.fail($sformatf("FAULT_STAT %08h after a write of the other family's default",
+                                      value));
+    end
     tb_top_tests.h.model.remove(make_key(1, 0, 0, '0));
     tb_top_tests.h.insert(1, 0, 0, '0, 102);
     wait_rewrite(0);

@@ -112,6 +112,11 @@ module top_hard;
         end
         cpl_open = !tb_top_tests.h.m_cpl_tlast;
       end
+      if (watch_progress && timed.size() > 0 && timed[0].op == OP_FLUSH_VRF &&
+          tb_top_tests.h.cycle > timed[0].accept &&
+          (tb_top_tests.h.cycle - timed[0].accept) % 100_000 == 0)
+        progress($sformatf("FLUSH_VRF open for %0d cycles, bound %0d",
+                           tb_top_tests.h.cycle - timed[0].accept, flush_bound));
       if (check_cmd_bound && timed.size() > 0 && cmd_bound(timed[0].op, timed[0].copies) > 0 &&
           tb_top_tests.h.cycle - timed[0].accept == cmd_bound(timed[0].op, timed[0].copies) + 1)
         tb_top_tests.h.fail($sformatf(
@@ -120,6 +125,13 @@ module top_hard;
             cmd_bound(timed[0].op, timed[0].copies)));
     end
   end
+
+  // Progress of a long run, written out at once so that a run stopped by a
+  // wall-clock limit still leaves it in the log
+  function automatic void progress(string text);
+    $display("[%0d] %s", tb_top_tests.h.cycle, text);
+    $fflush();
+  endfunction
 
   function automatic void command_seen();
     timed_t entry;
@@ -666,6 +678,7 @@ module top_hard;
     $display("[%0d] %s: FLUSH_VRF %0d with %0d rows holding it and %0d stuck slots to write, completed status %0d in %0d cycles, bound %0d from the last beat",
              tb_top_tests.h.cycle, label, FLUSH_VRF, rows, flush_writes.size(),
              cpl.beats[0][59:56], tb_top_tests.h.cycle - start, flush_bound);
+    $fflush();
   endtask
 
   // Every route: the flushed VRF misses, the others keep their routes
@@ -889,6 +902,7 @@ module top_hard;
     stick_default(1, 0, SINGLE_SAME);
     $display("[%0d] %0d stuck slots, %0d in error now (%0d uncorrectable)", tb_top_tests.h.cycle,
              stuck.size(), bad_slots(1), bad_slots(2));
+    $fflush();
 
     tb_top_tests.h.write_ok(REG_SCRUB_RATE, rate);
     tb_top_tests.h.search_rate = 100;
@@ -907,12 +921,15 @@ module top_hard;
       wait_bounded(2 * INSERT_PER_COPY * 4 + 1000);
       next_command(routes);
       if (i % 16 == 0) search_stuck();
+      if (i % 50 == 49) progress($sformatf("churn: %0d of %0d operations in %0d cycles", i + 1, ops,
+                                           tb_top_tests.h.cycle - start));
     end
     wait_bounded(2 * INSERT_PER_COPY * 4 + 1000);
     tb_top_tests.h.read_counter(CNT_SCRUB_PASS, passes_after);
     $display("[%0d] churn: %0d operations in %0d cycles, %0d scrub passes at SCRUB_RATE %0d (%0d sets a pass)",
              tb_top_tests.h.cycle, ops, tb_top_tests.h.cycle - start, passes_after - passes_before,
              rate, SETS);
+    $fflush();
 
     // The scrubber keeps its pace at a rate of 256 or more, at most 15 ticks late
     if (rate >= 256 && passes_after - passes_before <

@@ -257,6 +257,158 @@ module top_mgmt;
     expect_read(REG_DEF_DATA, 0, 32'h8000_0000);
   endtask
 
+  // Search handshakes by cycle, for counts over a stretch of cycles
+  bit log_searches = 0;
+  bit search_log[int];
+
+  always @(posedge tb_top_tests.h.clk)
+    if (log_searches) search_log[tb_top_tests.h.cycle] = tb_top_tests.h.s_search_valid &&
+                                                         tb_top_tests.h.s_search_ready;
+
+  function automatic int searches_between(int first, int last);
+    int count = 0;
+    for (int stamp = first; stamp <= last; stamp++)
+      if (search_log.exists(stamp) && search_log[stamp]) count++;
+    return count;
+  endfunction
+
+  // A write with address and data offered together and a read offered a
+  // given number of cycles later, driven straight onto s_axil
+  task automatic side_by_side(logic [11:0] write_addr, logic [31:0] write_data,
+                              logic [11:0] read_addr, int offset, output logic [31:0] read_data,
+                              output int response_cycle, output int read_cycle);
+    bit aw_done, w_done, ar_done, b_done, r_done;
+    int start;
+    int guard;
+    aw_done = 0;
+    w_done = 0;
+    ar_done = 0;
+    b_done = 0;
+    r_done = 0;
+    guard = 0;
+    wait (!tb_top_tests.h.axil_lock);
+    tb_top_tests.h.axil_lock = 1;
+    @(negedge tb_top_tests.h.clk);
+    start = tb_top_tests.h.cycle;
+    tb_top_tests.h.s_axil_bready <= 1;
+    tb_top_tests.h.s_axil_rready <= 1;
+    tb_top_tests.h.s_axil_awaddr <= write_addr;
+    tb_top_tests.h.s_axil_wdata <= write_data;
+    tb_top_tests.h.s_axil_wstrb <= 4'hf;
+    tb_top_tests.h.s_axil_araddr <= read_addr;
+    while (!(b_done && r_done)) begin
+      tb_top_tests.h.s_axil_awvalid <= !aw_done;
+      tb_top_tests.h.s_axil_wvalid <= !w_done;
+      tb_top_tests.h.s_axil_arvalid <= !ar_done && tb_top_tests.h.cycle >= start + offset;
+      @(posedge tb_top_tests.h.clk);
+      if (tb_top_tests.h.s_axil_awvalid && tb_top_tests.h.s_axil_awready) aw_done = 1;
+      if (tb_top_tests.h.s_axil_wvalid && tb_top_tests.h.s_axil_wready) w_done = 1;
+      if (tb_top_tests.h.s_axil_arvalid && tb_top_tests.h.s_axil_arready) begin
+        ar_done = 1;
+        read_cycle = tb_top_tests.h.cycle;
+      end
+      if (tb_top_tests.h.s_axil_bvalid && !b_done) begin
+        b_done = 1;
+        response_cycle = tb_top_tests.h.cycle;
+        if (tb_top_tests.h.s_axil_bresp != OKAY)
+          tb_top_tests.h.fail($sformatf("write %03h answered %0d", write_addr, tb_top_tests.h.s_axil_bresp));
+      end
+      if (tb_top_tests.h.s_axil_rvalid && !r_done) begin
+        r_done = 1;
+        read_data = tb_top_tests.h.s_axil_rdata;
+      end
+      @(negedge tb_top_tests.h.clk);
+      if (++guard > 300) $fatal(1, "TEST FAILED: s_axil write and read side by side stuck");
+    end
+    if (read_cycle != start + offset)
+      tb_top_tests.h.fail($sformatf("side-by-side read taken in cycle %0d, not %0d", read_cycle,
+                                    start + offset));
+    tb_top_tests.h.s_axil_awvalid <= 0;
+    tb_top_tests.h.s_axil_wvalid <= 0;
+    tb_top_tests.h.s_axil_arvalid <= 0;
+    tb_top_tests.h.s_axil_bready <= 0;
+    tb_top_tests.h.s_axil_rready <= 0;
+    @(negedge tb_top_tests.h.clk);
+    tb_top_tests.h.axil_lock = 0;
+  endtask
+
+  // Reads beside writes of the same register, and SEARCHES beside CNT_CLEAR
+  // under full search load, against the access timing rule
+  task automatic access_timing();
+    logic [31:0] old_value, new_value, seen;
+    int response, read_at, previous;
+    for (int offset = 0; offset < 3; offset++) begin
+      tb_top_tests.h.read_ok(REG_SCRUB_RATE, old_value);
+      new_value = (offset % 2) ? SCRUB_RATE_RESET : 32'd300;
+      side_by_side(REG_SCRUB_RATE, new_value, REG_SCRUB_RATE, offset, seen, response, read_at);
+      if (response != read_at - offset + 2)
+        tb_top_tests.h.fail($sformatf("SCRUB_RATE response %0d cycles after the write", response - read_at + offset));
+      if (seen != (read_at + 1 >= response ? new_value : old_value))
+        tb_top_tests.h.fail($sformatf("SCRUB_RATE read %0d cycles into its write: %0d", offset, seen));
+    end
+    tb_top_tests.h.write_ok(REG_SCRUB_RATE, SCRUB_RATE_RESET);
+
+    tb_top_tests.h.search_rate = 100;
+    search_log.delete();
+    log_searches = 1;
+    repeat (40) @(posedge tb_top_tests.h.clk);
+    side_by_side(REG_CNT_CLEAR, 1, REG_CNT_BASE + 4 * CNT_SEARCHES, 3, seen, previous, read_at);
+    if (seen != searches_between(previous, read_at))
+      tb_top_tests.h.fail($sformatf("SEARCHES %0d after a clear, %0d accepted since", seen,
+                                    searches_between(previous, read_at)));
+    for (int offset = 0; offset < 4; offset++) begin
+      repeat ($urandom_range(5, 30)) @(posedge tb_top_tests.h.clk);
+      side_by_side(REG_CNT_CLEAR, 1, REG_CNT_BASE + 4 * CNT_SEARCHES, offset, seen, response,
+                   read_at);
+      if (seen != searches_between(read_at + 1 >= response ? response : previous, read_at))
+        tb_top_tests.h.fail($sformatf("SEARCHES %0d read %0d cycles into a clear, expected %0d", seen,
+                                      offset, searches_between(read_at + 1 >= response ? response :
+                                                               previous, read_at)));
+      previous = response;
+    end
+    if (searches_between(previous - 40, previous) < 20)
+      tb_top_tests.h.fail("too few searches beside the clears");
+    log_searches = 0;
+    search_log.delete();
+    tb_top_tests.h.search_rate = 0;
+    tb_top_tests.h.quiesce();
+  endtask
+
+  // Enable again while an insert from before the disable still runs
+  task automatic reenable_mid_command();
+    logic [31:0] status;
+    addr_t long_addr;
+    int first_tag;
+    beat_t header;
+    do long_addr = random_addr(0);
+    while (tb_top_tests.h.model.present(make_key(0, 2, LONG_LEN, long_addr)));
+    tb_top_tests.h.insert(0, 2, LONG_LEN, long_addr, 4331);
+    tb_top_tests.h.insert(0, 2, LEAF_LEN, random_addr(0), 4332);
+    wait (tb_top_tests.h.model.pending.size() > 0);
+    first_tag = tb_top_tests.h.model.pending[0].tag;
+    repeat (20) @(posedge tb_top_tests.h.clk);
+    tb_top_tests.h.model.en_state = 2;
+    tb_top_tests.h.write_ok(REG_CTRL, 0);
+    tb_top_tests.h.write_ok(REG_CTRL, 1);
+    tb_top_tests.h.read_ok(REG_STATUS, status);
+    if (tb_top_tests.h.model.pending.size() == 0 || tb_top_tests.h.model.pending[0].tag != first_tag)
+      tb_top_tests.h.fail("the insert ended before the enable; the case was not reached");
+    if (!status[4] || status[3] || status[1])
+      tb_top_tests.h.fail($sformatf("STATUS %08h right after enabling beside a running insert", status));
+    tb_top_tests.h.model.en_state = 1;
+    tb_top_tests.h.wait_cmds();
+    header = tb_top_tests.h.cpl_log[tb_top_tests.h.cpl_log.size()-2].beats[0];
+    if (header[59:56] != ST_OK && !(REDUCED && header[59:56] == ST_FULL))
+      tb_top_tests.h.fail($sformatf("insert running at the re-enable completed %0d", header[59:56]));
+    header = tb_top_tests.h.cpl_log[tb_top_tests.h.cpl_log.size()-1].beats[0];
+    if (header[59:56] == ST_DISABLED)
+      tb_top_tests.h.fail("command behind the running insert completed DISABLED after the re-enable");
+    tb_top_tests.h.search_rate = 100;
+    tb_top_tests.h.search_hit_pct = 100;
+    repeat (500) @(posedge tb_top_tests.h.clk);
+    tb_top_tests.h.quiesce();
+  endtask
+
   initial if ($test$plusargs("top_mgmt")) begin
     logic [31:0] status;
     tb_top_tests.h.max_cycles = 1_500_000;
@@ -303,7 +455,9 @@ module top_mgmt;
     counters();
     check_occupancy();
     default_window();
+    access_timing();
     disable_mid_command();
+    reenable_mid_command();
     check_occupancy();
 
     // A layout change clears the table and the occupancy

@@ -12,6 +12,7 @@ $(1)_seed$(2)_SRCS  = $$($(1)_SRCS)
 $(1)_seed$(2)_FLAGS = $$($(1)_FLAGS)
 $(1)_seed$(2)_BUILD = $$($(1)_BUILD)
 $(1)_seed$(2)_ARGS  = $$($(1)_ARGS) +verilator+seed+$(2)
+$(1)_seed$(2)_TIMEOUT = $$($(1)_TIMEOUT)
 endef
 
 SEED_TESTS :=

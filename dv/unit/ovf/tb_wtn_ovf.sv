@@ -327,7 +327,8 @@ module tb_wtn_ovf #(
         // Slots caught in the pipeline by the reset must not come out
         repeat (4) begin
           @(negedge clk);
-          if (s7_hit || s7_exact_hit) fail("hit after a reset in mid-traffic", int'(s7_hit), 0);
+          if (s7_hit || s7_exact_hit)
+            fail("hit or exact hit after a reset in mid-traffic", int'({s7_hit, s7_exact_hit}), 0);
         end
       end
 

@@ -1,7 +1,8 @@
 # Failing cases
 
 Cases found by the top-level tests, reduced to stimulus, expected result and
-result seen. A case stays here until the test that found it passes.
+result seen. A case whose test now passes is marked settled or no longer seen
+and kept as a record of what was found.
 
 ## top_lookup: committed /20 route missed, default returned (no longer seen)
 
@@ -20,7 +21,7 @@ checked, so the case is kept only as a record.
 ## top_corner: multi-copy insert with the overflow store full completes OK (settled)
 
 With the overflow store full, INSERT 9.9.0.0/20 in VRF 5 (16 copies in a P=24
-class on empty banks) completes OK. The plan first reserved an overflow entry
+class on empty banks) completes OK. The first design reserved an overflow entry
 and answered FULL here. The specification now hides the copies behind the
 pending register instead, so FULL means only that the class had no room and
 the overflow store was full, and OK is the right answer.
@@ -55,7 +56,7 @@ only as a record.
 The design had no displacement walk then. With the walk the same fill
 reaches 75.1% with the overflow store empty, and the churn sees no FULL.
 
-## top_hard_churn: closing FLUSH_VRF still open after 400,000 cycles (open)
+## top_hard_churn: closing FLUSH_VRF still open after 400,000 cycles (settled)
 
 | | |
 | --- | --- |
@@ -67,6 +68,28 @@ reaches 75.1% with the overflow store empty, and the churn sees no FULL.
 The harness's limit on an open command is far below the stated flush bound,
 so this shows a slow flush, not a broken bound. The run has to be repeated
 with that limit following the bound before the flush's own time is known.
-The harness's wait now follows the stated bounds of the open commands. The
-repeated run (`+OPS=400`) passed a 3,000 s wall-clock limit on a loaded
-machine with its output lost, so the flush's own time is still not known.
+The harness's wait now follows the stated bounds of the open commands. With
+that wait, the same stimulus passes: the flush completes OK in 1,137,058
+cycles, within its bound of 20,188,608. Most of the maintenance cycles go to
+repair, which a stuck default entry in error keeps busy. The test now runs
+100 operations with a run limit of its own, so the case is settled as a slow
+flush within its bound.
+
+## top_hard_churn_seed2: closing FLUSH_VRF under an unbroken repair flood (open)
+
+| | |
+| --- | --- |
+| Layout | As in the case above |
+| Stimulus | Seed 2, `+top_hard +CASE=churn +OPS=100`. 633 routes loaded, 15 stuck slots (7 in error, 3 uncorrectable), among them default entries of VRFs 0 and 1, scrub rate 256, then 100 commands one at a time under saturating searches and FLUSH_VRF 1 under the same searches |
+| Expected | completion within 20,127,144 cycles of the last beat (4,728 (4,101 + n) + 48 with 156 rows holding VRF 1) |
+| Seen | the 100 commands take 290,629 cycles (33,529 on seed 1), each within its bound; the flush was still open after 4,900,000 cycles when the run reached its 3,600 s limit, with no assertion fired and no check failed |
+
+A stuck default entry in error is read by nearly every search of its VRF, so
+it is reported again as soon as repair has rewritten it, and repair has work
+in every one of its turns. The flush then gets about one transaction in each
+of repair's full turns, which is the worst case its bound was built from.
+A diagnostic run with counters added to copies of the checkers saw repair and
+scrub take about 99% of the maintenance cycles and the sweep advance about 29
+sets per 100,000 cycles, so the flush would end near 15 million cycles, some
+hours of simulation. This is within the specification, but the run cannot
+end within a wall-clock limit that `make regress` can afford.
