@@ -38,14 +38,8 @@ module engine_bound_ins_harness #(
   input [LEN_BITS-1:0] cmd_len;
   input [ADDR_BITS-1:0] cmd_addr;
   input [NH_BITS-1:0] cmd_nh;
-  input grant;
-  input other_valid;
-  input [AGENT_BITS-1:0] other_agent;
-  input [MOP_BITS-1:0] other_op;
-  input [MR_BITS-1:0] mrsp_data;
 
   localparam [AGENT_BITS-1:0] AGENT = AGENT_INS;
-  localparam RSP_LATENCY = 7;
 
   // Proven limits
   localparam QUIET_MAX = 4;
@@ -56,8 +50,6 @@ module engine_bound_ins_harness #(
   localparam TXN_READS = WALK_DEPTH + 1;
   localparam FAILED_OPS = WALK_DEPTH + 2;
   localparam NEXT_OFFER = 11;
-  localparam WAIT_BITS = $clog2(GRANT_WAIT + 2);
-  localparam GAP_BITS = $clog2(NEXT_OFFER + 2);
 
   // Property groups, one bit each, so a proof can take a few: progress,
   // transactions, copies, cover points for complete commands and the
@@ -68,20 +60,7 @@ module engine_bound_ins_harness #(
   localparam CHECK_REACH = PROPERTIES[3];
   localparam CHECK_LIMITS = PROPERTIES[4];
 
-  // Reset in the first cycle only
-  reg rst_n = 1'b0;
-  always @(posedge clk) rst_n <= 1'b1;
-
-  wire start_ready;
-  wire done_valid;
-  wire [3:0] done_status;
-  wire mq_valid;
-  wire mq_ready;
-  wire mq_last;
-  wire [MQ_BITS-1:0] mq_data;
-  wire mrsp_valid;
-  wire [AGENT_BITS-1:0] mrsp_agent;
-  wire [MOP_BITS-1:0] mrsp_op;
+  `include "engine_bound_env.vh"
 
   wtn_ins #(
       .NUM_BANKS   (NUM_BANKS),
@@ -117,76 +96,16 @@ module engine_bound_ins_harness #(
       .mrsp_data      (mrsp_data)
   );
 
-  wire start = start_valid && start_ready;
-  wire issue = mq_valid && mq_ready;
-  wire [MOP_BITS-1:0] op = mq_data[MQ_OP_LSB+:MOP_BITS];
-  wire is_read = (op == MOP_READ_KEY) || (op == MOP_READ_MOVE) || (op == MOP_DEF_READ);
+  assign is_read = (op == MOP_READ_KEY) || (op == MOP_READ_MOVE) || (op == MOP_DEF_READ);
   wire is_key = (op == MOP_READ_KEY) || (op == MOP_DEF_READ);
 
-  // Scheduler: grants only an offered operation, at the latest GRANT_WAIT
-  // cycles after the offer was raised
-  reg [WAIT_BITS-1:0] wait_reg;
-
-  assign mq_ready = grant && mq_valid;
-
-  always @(posedge clk) begin
-    if (!rst_n || !mq_valid || mq_ready) begin
-      wait_reg <= {WAIT_BITS{1'b0}};
-    end else begin
-      wait_reg <= wait_reg + 1'b1;
-    end
-  end
-
-  always @* begin
-    if (rst_n && mq_valid && (wait_reg >= GRANT_WAIT)) begin
-      assume (grant);
-    end
-  end
-
-  // Responses: our own exactly RSP_LATENCY cycles after each issue, other
-  // agents' in any other cycle, data free
-  reg [RSP_LATENCY-1:0] rsp_pipe_reg;
-  reg [RSP_LATENCY-1:0] read_pipe_reg;
-  reg [RSP_LATENCY*MOP_BITS-1:0] op_pipe_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_pipe_reg  <= {RSP_LATENCY{1'b0}};
-      read_pipe_reg <= {RSP_LATENCY{1'b0}};
-    end else begin
-      rsp_pipe_reg  <= {rsp_pipe_reg[RSP_LATENCY-2:0], issue};
-      read_pipe_reg <= {read_pipe_reg[RSP_LATENCY-2:0], issue && is_read};
-    end
-    op_pipe_reg <= {op_pipe_reg[(RSP_LATENCY-1)*MOP_BITS-1:0], op};
-  end
-
-  wire own_response = rsp_pipe_reg[RSP_LATENCY-1];
-  wire read_due = |read_pipe_reg;
-
-  assign mrsp_valid = own_response || other_valid;
-  assign mrsp_agent = own_response ? AGENT : other_agent;
-  assign mrsp_op = own_response ? op_pipe_reg[(RSP_LATENCY-1)*MOP_BITS+:MOP_BITS] : other_op;
-
-  always @* begin
-    if (other_valid && !own_response) begin
-      assume (other_agent != AGENT);
-    end
-  end
-
-  // Command, transaction and phase watchdogs. A phase starts at each key read
+  // Transaction and phase watchdogs. A phase starts at each key read
   // (READ_KEY or DEF_READ) and runs to the next one or to the completion.
-  reg active_reg;
-  reg [2:0] quiet_reg;
   reg [4:0] txn_ops_reg;
   reg [3:0] txn_reads_reg;
   reg txn_pending_reg;
   reg txn_by_pending_reg;
   reg [MOP_BITS-1:0] last_op_reg;
-  reg [GAP_BITS-1:0] since_issue_reg;
-  reg offer_held_reg;
-  reg [1:0] event_reg;
-  reg [MOP_BITS-1:0] offer_op_reg;
-  reg offer_last_reg;
   reg phase_open_reg;
   reg phase_down_reg;
   reg [MAX_EXPAND_LOG-1:0] phase_copy_reg;
@@ -194,17 +113,7 @@ module engine_bound_ins_harness #(
   reg [3:0] phase_reads_reg;
   reg [1:0] phase_txns_reg;
 
-  wire quiet_now = active_reg && !mq_valid && !read_due && !done_valid;
-  wire offer_new = mq_valid && !offer_held_reg;
-
-  // What the engine last did: started, issued a write, or took a response
-  localparam [1:0] EVENT_START = 2'd0;
-  localparam [1:0] EVENT_WRITE = 2'd1;
-  localparam [1:0] EVENT_RESPONSE = 2'd2;
-  wire [1:0] offer_quiet = (event_reg == EVENT_START) ? START_QUIET[1:0] :
-      (event_reg == EVENT_WRITE) ? WRITE_QUIET[1:0] : RESPONSE_QUIET[1:0];
-  wire [2:0] quiet_count = quiet_now ? quiet_reg + 1'b1 : 3'd0;
-  wire txn_open = (txn_ops_reg != 5'd0);
+  assign txn_open = (txn_ops_reg != 5'd0);
   wire pending_set = (op == MOP_PENDING) && mq_data[MQ_EVALID_LSB];
 
   wire [MAX_EXPAND_LOG-1:0] copy = u_ins.copy_reg;
@@ -224,15 +133,10 @@ module engine_bound_ins_harness #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg <= 1'b0;
-      quiet_reg <= 3'd0;
       txn_ops_reg <= 5'd0;
       txn_reads_reg <= 4'd0;
       txn_pending_reg <= 1'b0;
       txn_by_pending_reg <= 1'b0;
-      since_issue_reg <= {GAP_BITS{1'b0}};
-      offer_held_reg <= 1'b0;
-      event_reg <= EVENT_START;
       phase_open_reg <= 1'b0;
       phase_down_reg <= 1'b0;
       phase_copy_reg <= {MAX_EXPAND_LOG{1'b0}};
@@ -240,22 +144,6 @@ module engine_bound_ins_harness #(
       phase_reads_reg <= 4'd0;
       phase_txns_reg <= 2'd0;
     end else begin
-      quiet_reg <= quiet_count;
-      offer_held_reg <= mq_valid && !mq_ready;
-      if (start) begin
-        event_reg <= EVENT_START;
-      end else if (issue) begin
-        event_reg <= is_read ? EVENT_RESPONSE : EVENT_WRITE;
-      end
-      offer_op_reg   <= op;
-      offer_last_reg <= mq_last;
-
-      if (start) begin
-        active_reg <= 1'b1;
-      end else if (done_valid) begin
-        active_reg <= 1'b0;
-      end
-
       if (issue) begin
         txn_ops_reg <= mq_last ? 5'd0 : txn_ops_reg + 1'b1;
         last_op_reg <= op;
@@ -267,9 +155,6 @@ module engine_bound_ins_harness #(
           if (pending_set) txn_pending_reg <= 1'b1;
           if (!txn_open) txn_by_pending_reg <= (op == MOP_PENDING);
         end
-        since_issue_reg <= {{(GAP_BITS - 1) {1'b0}}, 1'b1};
-      end else if (since_issue_reg <= NEXT_OFFER) begin
-        since_issue_reg <= since_issue_reg + 1'b1;
       end
 
       // Phases
@@ -295,38 +180,10 @@ module engine_bound_ins_harness #(
   end
 
   always @(posedge clk) begin
-    if (rst_n && CHECK_PROGRESS) begin
-      // The next operation or the completion follows every start, issue and
-      // response within QUIET_MAX cycles, and an offer comes sooner
-      assert (quiet_count <= QUIET_MAX);
-      if (offer_new) begin
-        assert (quiet_reg <= {1'b0, offer_quiet});
-      end
-
-      // Operations belong to a command and the offer is held until issued
-      assert (!mq_valid || active_reg);
-      if (offer_held_reg) begin
-        assert (mq_valid && (op == offer_op_reg) && (mq_last == offer_last_reg));
-      end
-
-      // One read at a time
-      if (issue) begin
-        assert (!read_due);
-      end
-    end
-
     if (rst_n && CHECK_TRANSACTIONS) begin
-      // Every transaction ends within TXN_OPS operations and before the
-      // completion, and each next operation is offered within NEXT_OFFER
-      // cycles of the previous issue
+      // Every transaction ends within TXN_OPS operations
       if (issue) begin
         assert (txn_ops_reg < TXN_OPS);
-      end
-      if (done_valid || start) begin
-        assert (!txn_open && !mq_valid);
-      end
-      if (offer_new && txn_open) begin
-        assert (since_issue_reg <= NEXT_OFFER);
       end
     end
 
@@ -397,9 +254,6 @@ module engine_bound_ins_harness #(
       cover (done_valid && (done_status == ST_OK) && phase_open_reg && !phase_first);
       cover (key_issue && going_down);
       cover (done_valid && phase_down_reg);
-      cover (offer_new && (event_reg == EVENT_RESPONSE) && (quiet_reg == RESPONSE_QUIET));
-      cover (done_valid && (quiet_reg == QUIET_MAX));
-      cover (offer_new && txn_open && (since_issue_reg == NEXT_OFFER));
     end
   end
 

@@ -32,6 +32,7 @@ setundef -zero
 
 [files]
 dv/formal/slot_leak/slot_leak_harness.sv
+dv/formal/slot_leak/slot_leak_top.vh
 dv/formal/walk_visible/walk_visible_skew.vh
 dv/formal/slot_leak/slot_leak_secded_enc.v
 dv/formal/slot_leak/slot_leak_secded_dec.v

@@ -55,6 +55,14 @@ module slot_leak_harness #(
   localparam TAG_HEAD = CLASS_P - SET_BITS;
   localparam TAG_TAIL = V4_BITS - CLASS_P;
 
+  // Searches idle
+  wire                s_search_valid = 1'b0;
+  wire [VRF_BITS-1:0] s_search_vrf = {VRF_BITS{1'b0}};
+  wire                s_search_family = 1'b0;
+  wire [ V6_BITS-1:0] s_search_addr = {V6_BITS{1'b0}};
+  wire [        15:0] s_search_tag = 16'd0;
+  wire                m_result_ready = 1'b1;
+
   wire        s_cmd_tvalid;
   wire        s_cmd_tready;
   wire [63:0] s_cmd_tdata;
@@ -63,69 +71,9 @@ module slot_leak_harness #(
   wire [63:0] m_cpl_tdata;
   wire        m_cpl_tlast;
 
-  wtn_top #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
-  ) u_top (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .s_search_valid (1'b0),
-      .s_search_ready (),
-      .s_search_vrf   ({VRF_BITS{1'b0}}),
-      .s_search_family(1'b0),
-      .s_search_addr  ({V6_BITS{1'b0}}),
-      .s_search_tag   (16'd0),
-      .m_result_valid (),
-      .m_result_ready (1'b1),
-      .m_result_tag   (),
-      .m_result_hit   (),
-      .m_result_len   (),
-      .m_result_nh    (),
-      .m_result_error (),
-      .s_cmd_tvalid   (s_cmd_tvalid),
-      .s_cmd_tready   (s_cmd_tready),
-      .s_cmd_tdata    (s_cmd_tdata),
-      .s_cmd_tlast    (s_cmd_tlast),
-      .m_cpl_tvalid   (m_cpl_tvalid),
-      .m_cpl_tready   (m_cpl_tready),
-      .m_cpl_tdata    (m_cpl_tdata),
-      .m_cpl_tlast    (m_cpl_tlast),
-      .s_axil_awvalid (1'b0),
-      .s_axil_awready (),
-      .s_axil_awaddr  (12'd0),
-      .s_axil_awprot  (3'd0),
-      .s_axil_wvalid  (1'b0),
-      .s_axil_wready  (),
-      .s_axil_wdata   (32'd0),
-      .s_axil_wstrb   (4'd0),
-      .s_axil_bvalid  (),
-      .s_axil_bready  (1'b1),
-      .s_axil_bresp   (),
-      .s_axil_arvalid (1'b0),
-      .s_axil_arready (),
-      .s_axil_araddr  (12'd0),
-      .s_axil_arprot  (3'd0),
-      .s_axil_rvalid  (),
-      .s_axil_rready  (1'b1),
-      .s_axil_rdata   (),
-      .s_axil_rresp   (),
-      .irq            ()
-  );
+  `include "slot_leak_top.vh"
 
   // One reset cycle, then run
-  reg started_reg = 1'b0;
-
-  always @(posedge clk) begin
-    started_reg <= 1'b1;
-  end
-
   always @(*) begin
     assume (rst_n == started_reg);
   end

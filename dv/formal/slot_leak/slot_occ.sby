@@ -24,6 +24,7 @@ opt_clean
 
 [files]
 dv/formal/slot_leak/slot_occ_harness.sv
+dv/formal/slot_leak/slot_leak_top.vh
 rtl/wtn_defs.vh
 rtl/wtn_fifo.v
 rtl/wtn_len_pick.v

@@ -25,3 +25,4 @@ rtl/wtn_ins_class.v
 rtl/wtn_ins_pick.v
 rtl/wtn_del.v
 dv/formal/engine_bound/engine_bound_del_harness.sv
+dv/formal/engine_bound/engine_bound_env.vh

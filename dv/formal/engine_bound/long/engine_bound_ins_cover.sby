@@ -28,3 +28,4 @@ rtl/wtn_ins_pick.v
 rtl/wtn_ins_walk.v
 rtl/wtn_ins.v
 dv/formal/engine_bound/engine_bound_ins_harness.sv
+dv/formal/engine_bound/engine_bound_env.vh

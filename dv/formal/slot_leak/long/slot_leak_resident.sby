@@ -26,6 +26,7 @@ opt -fast
 
 [files]
 dv/formal/slot_leak/slot_leak_harness.sv
+dv/formal/slot_leak/slot_leak_top.vh
 dv/formal/walk_visible/walk_visible_skew.vh
 dv/formal/slot_leak/slot_leak_secded_enc.v
 dv/formal/slot_leak/slot_leak_secded_dec.v
