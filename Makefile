@@ -48,6 +48,10 @@ SELECTED_TESTS := $(if $(TESTS_ONLY),$(TESTS_ONLY),$(TEST_ORDER))
 TEST_RESULTS   = $(addprefix $(TEST_OUT)/,$(addsuffix .result,$(SELECTED_TESTS)))
 TEST_JOBS      ?= $(NPROC)
 BUILD_JOBS     ?= $(if $(filter 1,$(words $(SELECTED_TESTS))),$(NPROC),4)
+# Compilation units of a build, fixed so that a build made with other jobs
+# (a mutant copy) compiles the same files and finds them in the compiler cache
+BUILD_GROUPS   ?= 4
+# A test may set a longer run limit of its own as <name>_TIMEOUT
 RUN_TIMEOUT    ?= 900
 BUILD_TIMEOUT  ?= 2400
 
@@ -66,7 +70,13 @@ ifeq ($(COVERAGE),1)
 TEST_OUT       := $(COVERAGE_DIR)/test
 endif
 
-export BUILD_JOBS RUN_TIMEOUT BUILD_TIMEOUT TEST_RUN_ID BUILD_DIR TEST_OUT COVERAGE
+export BUILD_JOBS BUILD_GROUPS RUN_TIMEOUT BUILD_TIMEOUT TEST_RUN_ID BUILD_DIR TEST_OUT COVERAGE
+
+# Tests and proofs known to fail: the first column of the table under
+# "Failing tests" in doc/known_issues.rst. The tallies count them apart.
+KNOWN_ISSUES := $(shell awk '/^Failing tests/ {on = 1} on && /^=/ {rule++; next} \
+                  on && rule == 2 && /^[a-z]/ {print $$1} rule == 3 {exit}' doc/known_issues.rst)
+export KNOWN_ISSUES
 
 # Compiler cache shared by every test build, mutant copies included. Most of
 # a build is the Verilator runtime and unchanged modules, so this pays off.
@@ -90,7 +100,8 @@ test:
 
 $(TEST_OUT)/%.result: FORCE
 	@TEST_TOP='$($*_TOP)' TEST_SRCS='$($*_SRCS)' TEST_FLAGS='$($*_FLAGS)' \
-	  TEST_ARGS='$($*_ARGS)' TEST_BUILD='$($*_BUILD)' scripts/run_test.sh $*
+	  TEST_ARGS='$($*_ARGS)' TEST_BUILD='$($*_BUILD)' TEST_TIMEOUT='$($*_TIMEOUT)' \
+	  scripts/run_test.sh $*
 
 # Line and branch coverage of rtl/ and the cover points, merged over every
 # test of make test COVERAGE=1. COVERAGE_REUSE=1 reports on the data of the
@@ -120,16 +131,31 @@ flood:
 	@$(MAKE) --no-print-directory test TESTS_ONLY=top_flood_scrub_long RUN_TIMEOUT=3600
 
 # Static checks
+# slang reads a test's top, sources and the flags it shares with Verilator
+# (-G, -D, -I, +incdir+, +define+), so tests that agree on all three share one
+# run. The first test of each such harness names the run, and the run lists
+# every test it stands for.
+empty :=
+space := $(empty) $(empty)
+LINT_TB_FLAGS = $(filter -G% -D% -I% +incdir+% +define+%,$($(1)_FLAGS))
+lint_key       = $(subst $(space),^,$(strip $($(1)_TOP) | $(call LINT_TB_FLAGS,$(1)) | $($(1)_SRCS)))
+LINT_TB_KEYS  :=
+LINT_TB_TESTS :=
+$(foreach test,$(TESTS),$(if $(filter $(call lint_key,$(test)),$(LINT_TB_KEYS)),,\
+  $(eval LINT_TB_KEYS += $(call lint_key,$(test)))$(eval LINT_TB_TESTS += $(test))))
+lint_sharing   = $(foreach test,$(TESTS),$(if $(filter $(call lint_key,$(1)),$(call lint_key,$(test))),$(test)))
+
 lint:
 	@status=0; \
 	scripts/lint.sh $(TOP) $(FILELIST) $(REDUCED_PARAMS) || status=1; \
-	$(MAKE) --no-print-directory -k -j$(NPROC) -Otarget $(addprefix lint-tb-,$(TESTS)) \
+	$(MAKE) --no-print-directory -k -j$(NPROC) -Otarget $(addprefix lint-tb-,$(LINT_TB_TESTS)) \
 	  || status=1; \
+	echo "lint tb: $(words $(LINT_TB_TESTS)) slang runs for the $(words $(TESTS)) registered tests"; \
 	exit $$status
 
 lint-tb-%: FORCE
 	@TEST_TOP='$($*_TOP)' TEST_SRCS='$($*_SRCS)' TEST_FLAGS='$($*_FLAGS)' \
-	  scripts/lint_tb.sh $*
+	  LINT_SHARED='$(filter-out $*,$(call lint_sharing,$*))' scripts/lint_tb.sh $*
 
 elab:
 	@scripts/elab.sh $(TOP) $(FILELIST) $(REDUCED_PARAMS)
@@ -143,8 +169,11 @@ formal-long:
 	@FORMAL_LONG=1 FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-3600} scripts/formal.sh
 
 # Mutation testing
+# Started in the C locale (CI's empty environment), Python would set LC_CTYPE
+# for the copies' builds. The compiler cache keys on it, so they would miss
+# every entry that make test left there.
 mutants:
-	@python3 scripts/mutants.py
+	@PYTHONCOERCECLOCALE=0 python3 scripts/mutants.py
 
 # ASAP7 synthesis and timing, outside CI: the whole design at full size (about
 # 85 minutes and 5 GB), the generic cell count of every unit, and the make pnr

@@ -12,7 +12,6 @@ from collections import defaultdict
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 EXCLUSIONS = "dv/coverage/exclusions.txt"
-KNOWN_ISSUES = "dv/known_issues.txt"
 DESIGN_DIR = "rtl/"
 
 # Verilator marks every arm of an if, a case item and a ?: operand as a
@@ -42,14 +41,7 @@ def parse_args():
 
 
 def known_issues():
-    names = set()
-    if os.path.exists(KNOWN_ISSUES):
-        with open(KNOWN_ISSUES) as handle:
-            for text in handle:
-                text = text.strip()
-                if text and not text.startswith("#"):
-                    names.add(text.split()[0])
-    return names
+    return set(os.environ.get("KNOWN_ISSUES", "").split())
 
 
 def parse_lines(field, fallback):

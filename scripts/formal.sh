@@ -3,9 +3,10 @@
 #
 # A proof is dv/formal/<group>/<name>.sby. Each runs in its own work folder
 # under BUILD_DIR/formal, and only sby's PASS counts: FAIL, UNKNOWN, ERROR, a
-# missing status or the time limit is a failure. Proofs listed in
-# dv/known_issues.txt are counted apart and do not fail the run. The long
-# proofs in dv/formal/<group>/long run instead with FORMAL_LONG=1.
+# missing status or the time limit is a failure. Proofs that make names in
+# KNOWN_ISSUES (doc/known_issues.rst) are counted apart and do not fail the
+# run. The long proofs in dv/formal/<group>/long run instead with
+# FORMAL_LONG=1.
 set -u
 
 build_dir=${BUILD_DIR:-build}
@@ -15,7 +16,6 @@ jobs=${FORMAL_JOBS:-$(nproc)}
 only=${FORMAL_ONLY:-}
 pattern='dv/formal/*/*.sby'
 [ "${FORMAL_LONG:-0}" = 1 ] && pattern='dv/formal/*/long/*.sby'
-known_file=dv/known_issues.txt
 mkdir -p "$out"
 
 if ! command -v sby >/dev/null 2>&1; then
@@ -65,8 +65,7 @@ export out limit pattern
 printf '%s\n' "${proofs[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
 is_known() {
-  [ -f "$known_file" ] &&
-    grep -v '^[[:space:]]*#' "$known_file" | awk '{print $1}' | grep -qx -- "$1"
+  [[ " ${KNOWN_ISSUES:-} " == *" $1 "* ]]
 }
 
 passed=0

@@ -6,6 +6,7 @@ name=$1
 top=${TEST_TOP:-}
 srcs=${TEST_SRCS:-}
 flags=${TEST_FLAGS:-}
+shared=${LINT_SHARED:-}
 
 logdir=${BUILD_DIR:-build}/lint
 log=$logdir/tb-$name.log
@@ -25,11 +26,16 @@ for flag in $flags; do
   esac
 done
 
+label=$name
+if [ -n "$shared" ]; then
+  label="$name, and on the same harness $(wc -w <<<"$shared") more: $shared"
+fi
+
 # shellcheck disable=SC2086
 if slang -Werror --error-limit 0 "${options[@]}" --top "$top" $srcs >"$log" 2>&1; then
-  echo "PASS  lint tb $name"
+  echo "PASS  lint tb $label"
 else
-  echo "FAIL  lint tb $name, see $log"
+  echo "FAIL  lint tb $label, see $log"
   { python3 scripts/lint_summary.py "$log" | grep . || tail -n 5 "$log"; } |
       head -n 10 | sed 's/^/      /'
   exit 1

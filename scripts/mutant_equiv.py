@@ -1,20 +1,23 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the original unit with a SymbiYosys miter.
+"""Prove a surviving mutant equivalent to the original unit with eqy.
 
 Usage: mutant_equiv.py COPY UNIT FILE [OPTION...]. COPY holds the mutated rtl/;
-the original is the repository's rtl/. Both units are built at the reduced
-configuration from the same reset state, and every output is compared in every
-cycle after reset. The proof is abc pdr (unbounded), so PASS means no input
-sequence tells them apart.
+the original is the repository's rtl/. Gold and gate are the same small wrapper
+around the unit at the reduced configuration, read from rtl/ and from COPY/rtl/.
+The wrapper holds rst_n low in the first cycle. Only its ports are matched, so
+the whole unit is one partition, and eqy's sby strategy proves it with abc
+(&scorr and scorr pair the registers of the two sides, then pdr, unbounded).
+PASS means no input sequence tells them apart.
 
 Options, from the third column of mutants/equivalent.tsv: define=NAME adds a
 define, source=PATH a model file, param=NAME=VALUE sets or adds a parameter, and
-compare_after=EXPR compares the outputs only in the cycle after EXPR (over the
-inputs) held, for a unit whose outputs are defined only then. A model file is
-read without its initial blocks (the macro models fill themselves with
-$urandom), so both sides start from the same zero contents.
+expose_after=EXPR makes the wrapper drive the outputs only in the cycle after
+EXPR (over the inputs) held, and zero in every other cycle, for a unit whose
+outputs are defined only then. A model file is read without its initial blocks
+(the macro models fill themselves with $urandom).
 """
 
+import os
 import re
 import subprocess
 import sys
@@ -23,9 +26,13 @@ from pathlib import Path
 REDUCED = ("NUM_BANKS=2,SET_BITS=3,WAYS=2,V4_BITS=8,V6_BITS=8,VRF_BITS=2,NH_BITS=4,"
            "OVF_DEPTH=4,REPAIR_DEPTH=2")
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+|reg\s+)?(\[[^\]]+\])?\s*([A-Za-z_]\w*)\s*;", re.M)
+TOP = "wtn_equiv_wrapper"
+# Wall-clock limit of the proof in seconds; a proof that reaches it fails
+TIMEOUT = 1800
 
 
-def miter(unit, body, extra_params=(), compare_after=None):
+def wrapper(unit, body, extra_params=(), expose_after=None):
+    """The wrapper's text and its port names."""
     header = body[body.index(") (") + 3:body.index(");")]
     names = set(re.findall(r"[A-Za-z_]\w*", header))
     ports = [(m.group(1), m.group(2) or "", m.group(3)) for m in PORT.finditer(body)
@@ -38,12 +45,11 @@ def miter(unit, body, extra_params=(), compare_after=None):
     params = [kv.split("=") for kv in REDUCED.split(",")]
     for name, value in extra_params:
         params = [[k, v] for k, v in params if k != name] + [[name, value]]
-    has_reset = any(n == "rst_n" for _, _, n in ports)
-    lines = ["module wtn_equiv_miter #(" +
-             ", ".join(f"parameter {k} = {v}" for k, v in params) + ") ("]
-    lines.append(",\n".join(f"    {n}" for d, _, n in ports if d == "input"))
+    lines = [f"module {TOP} #(" + ", ".join(f"parameter {k} = {v}" for k, v in params) + ") ("]
+    lines.append(",\n".join(f"    {n}" for _, _, n in ports))
     lines.append(");")
     lines.append('  `include "wtn_defs.vh"')
+
     # Local parameters the port widths need, with those they are built from
     local = {}
     for m in re.finditer(r"^\s*localparam\s+(?:\[[^\]]*\]\s*)?([A-Za-z_]\w*)[^;]*;", body, re.M):
@@ -56,26 +62,28 @@ def miter(unit, body, extra_params=(), compare_after=None):
             needed.add(name)
             pending |= set(re.findall(r"[A-Za-z_]\w*", local[name].split("=", 1)[1]))
     lines += [text for name, text in local.items() if name in needed]
-    lines += [f"  input {w} {n};" for d, w, n in ports if d == "input"]
+    lines += [f"  {d} {w} {n};" for d, w, n in ports]
+
+    # Reset in the first cycle
+    connected = {n: n for _, _, n in ports}
+    if "rst_n" in connected:
+        lines += ["  reg started = 1'b0;",
+                  "  always @(posedge clk) started <= 1'b1;",
+                  "  wire unit_rst_n = rst_n && started;"]
+        connected["rst_n"] = "unit_rst_n"
+
+    # Outputs only where the unit defines them
+    if expose_after:
+        lines += ["  reg exposed = 1'b0;", f"  always @(posedge clk) exposed <= {expose_after};"]
+        for d, w, n in ports:
+            if d == "output":
+                lines += [f"  wire {w} unit_{n};", f"  assign {n} = exposed ? unit_{n} : 0;"]
+                connected[n] = f"unit_{n}"
+
     overrides = ", ".join(f".{k}({k})" for k, _ in params if k in declared)
-    for side, module in (("a", unit), ("b", unit + "_mutant")):
-        lines += [f"  wire {w} {side}_{n};" for d, w, n in ports if d == "output"]
-        connections = ",\n".join(
-            f"      .{n}({n if d == 'input' else side + '_' + n})" for d, _, n in ports)
-        lines.append(f"  {module} #({overrides}) u_{side} (\n{connections}\n  );")
-    lines += ["  reg started = 1'b0;",
-              "  always @(posedge clk) started <= 1'b1;"]
-    if has_reset:
-        lines.append("  always @(*) if (!started) assume (!rst_n);")
-    check = "started && rst_n" if has_reset else "started"
-    if compare_after:
-        lines += ["  reg compare = 1'b0;", f"  always @(posedge clk) compare <= {compare_after};"]
-        check += " && compare"
-    lines += ["  always @(posedge clk) begin",
-              f"    if ({check}) begin"]
-    lines += [f"      assert (a_{n} == b_{n});" for d, _, n in ports if d == "output"]
-    lines += ["    end", "  end", "endmodule"]
-    return "\n".join(lines) + "\n"
+    connections = ",\n".join(f"      .{n}({connected[n]})" for _, _, n in ports)
+    lines += [f"  {unit} #({overrides}) u_unit (\n{connections}\n  );", "endmodule"]
+    return "\n".join(lines) + "\n", [n for _, _, n in ports]
 
 
 def without_initial(text):
@@ -94,10 +102,23 @@ def without_initial(text):
     return "\n".join(out)
 
 
+def read_script(tree, defines, models, wrapper_file):
+    """Yosys commands that read one side. Every register and RAM word starts at
+    zero on both sides, because scorr pairs only registers that start alike, and
+    with eqy's three-valued gold pdr alone had not finished m55 in nine CPU
+    minutes."""
+    sources = [str(tree / f) for f in (tree / "rtl/wtn.f").read_text().split()
+               if f.endswith(".v")]
+    return [f"read_slang -I {tree / 'rtl'} " + "".join(f"-D {name} " for name in defines) +
+            " ".join(sources + models + [str(wrapper_file)]) + f" --top {TOP}",
+            f"prep -flatten -top {TOP}", "memory_map", "opt", "techmap", "opt -fast",
+            "setundef -undriven -zero", "setundef -zero", "setundef -init -zero"]
+
+
 def main():
     copy, unit, file = Path(sys.argv[1]).resolve(), sys.argv[2], sys.argv[3]
     root = Path.cwd()
-    defines, models, extra_params, compare_after = [], [], [], None
+    defines, models, extra_params, expose_after = [], [], [], None
     for option in sys.argv[4:]:
         key, _, value = option.partition("=")
         if key == "define":
@@ -106,8 +127,8 @@ def main():
             models.append(value)
         elif key == "param":
             extra_params.append(value.split("=", 1))
-        elif key == "compare_after":
-            compare_after = value
+        elif key == "expose_after":
+            expose_after = value
         else:
             sys.exit(f"mutant_equiv: unknown option {option}")
     work = copy / "equiv"
@@ -115,29 +136,37 @@ def main():
 
     original = (root / file).read_text()
     body = original[original.index(f"module {unit} "):]
-    mutated = (copy / file).read_text().replace(f"module {unit} #(", f"module {unit}_mutant #(", 1)
-    (work / "mutant.v").write_text(mutated)
-    (work / "miter.sv").write_text(miter(unit, body, extra_params, compare_after))
+    text, ports = wrapper(unit, body, extra_params, expose_after)
+    (work / "wrapper.v").write_text(text)
     for index, model in enumerate(models):
         target = work / f"model{index}_{Path(model).name}"
         target.write_text(without_initial((root / model).read_text()))
         models[index] = str(target)
 
-    sources = [str(root / f) for f in (root / "rtl/wtn.f").read_text().split()
-               if f.endswith(".v")]
-    script = "\n".join([
-        "[options]", "mode prove", "", "[engines]", "abc pdr", "", "[script]",
-        f"read_slang -I {root / 'rtl'} " + "".join(f"-D {name} " for name in defines) +
-        " ".join(sources + models) + " mutant.v miter.sv --top wtn_equiv_miter",
-        "prep -flatten -top wtn_equiv_miter", "memory_map", "opt", "techmap", "opt -fast",
-        "setundef -undriven -anyseq", "setundef -zero", "setundef -init -zero", "",
-        "[files]", "mutant.v", "miter.sv", ""])
-    (work / "equiv.sby").write_text(script)
-    run = subprocess.run(["sby", "-f", "equiv.sby"], cwd=work, capture_output=True, text=True)
+    config = ["[gold]", *read_script(root, defines, models, work / "wrapper.v"), "",
+              "[gate]", *read_script(copy, defines, models, work / "wrapper.v"), "",
+              "[match *]", "nodefault", "gold-match " + ",".join(ports), "",
+              "[collect *]", "group *", "",
+              "[strategy sequential]", "use sby",
+              "engine abc &get -n; &scorr; &put; scorr; pdr", "xprop off",
+              f"timeout {TIMEOUT}", ""]
+    (work / "equiv.eqy").write_text("\n".join(config))
+
+    # The caller's make flags would reach the make that eqy runs
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+    run = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, env=environment,
+                         capture_output=True, text=True, stdin=subprocess.DEVNULL)
     (work / "equiv.log").write_text(run.stdout + run.stderr)
-    verdict = "PASS" if "DONE (PASS" in run.stdout else "FAIL"
+
+    # A pass needs exactly one partition, proved
+    partitions = work / "equiv/partition.list"
+    count = len(partitions.read_text().splitlines()) if partitions.exists() else 0
+    proved = (run.returncode == 0 and count == 1 and (work / "equiv/PASS").exists()
+              and "DONE (PASS" in run.stdout)
+    verdict = "PASS" if proved else "FAIL"
     print(f"{verdict} equivalence of {unit} mutant, see {work / 'equiv.log'}")
-    return 0 if verdict == "PASS" else 1
+    return 0 if proved else 1
 
 
 if __name__ == "__main__":

@@ -45,7 +45,7 @@ def read_table():
     return rows
 
 
-# Rows proved equivalent: id to the miter options of the third column, if any
+# Rows proved equivalent: id to the wrapper options of the third column, if any
 EQUIVALENT_IDS = {}
 
 
@@ -112,13 +112,21 @@ def timed(command, **options):
             time.monotonic() - start)
 
 
+# MUTANT_COVERAGE=1 builds the copies as make test COVERAGE=1 builds the
+# tests. CI sets it with MUTANT_PASSED_IN, so the baselines and the mutants run
+# the same build, and the compiler cache of the test run serves the copies. The
+# instrumentation only counts, so it cannot change a test's verdict.
+COVERAGE = os.environ.get("MUTANT_COVERAGE", "0") == "1"
+COPY_TEST_OUT = "build/coverage/test" if COVERAGE else "build/test"
+
+
 def copy_make(copy, *arguments):
     """make in a copy with its own build/ folder. The caller's MAKEFLAGS would
     carry its BUILD_DIR and COVERAGE into the copy, so they are dropped."""
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     command = ["make", "--no-print-directory", "-C", str(copy), "-f", str(ROOT / "Makefile"),
-               "BUILD_DIR=build", "COVERAGE=0", *arguments]
+               "BUILD_DIR=build", f"COVERAGE={int(COVERAGE)}", *arguments]
     return command, environment
 
 
@@ -129,10 +137,10 @@ RUN_ID = str(time.time_ns())
 
 def run_test(copy, test):
     """Run one test with the ordinary runner; return (kind, detail, CPU, wall)."""
-    result = copy / "build/test" / f"{test}.result"
+    result = copy / COPY_TEST_OUT / f"{test}.result"
     if result.exists():
         result.unlink()
-    command, environment = copy_make(copy, f"build/test/{test}.result", "BUILD_JOBS=2",
+    command, environment = copy_make(copy, f"{COPY_TEST_OUT}/{test}.result", "BUILD_JOBS=2",
                                      f"TEST_RUN_ID={RUN_ID}")
     _, cpu, wall = timed(command, env=environment, stdout=subprocess.DEVNULL,
                          stderr=subprocess.DEVNULL, stdin=subprocess.DEVNULL)
@@ -254,7 +262,8 @@ def main():
 
     WORK.mkdir(parents=True, exist_ok=True)
     workers = int(os.environ.get("MUTANT_JOBS", 0)) or max(1, (os.cpu_count() or 2) // 2)
-    print(f"mutants: {len(selected)} rows from {source}, {workers} at a time", flush=True)
+    print(f"mutants: {len(selected)} rows from {source}, {workers} at a time"
+          f"{', built for coverage' if COVERAGE else ''}", flush=True)
 
     # Apply and elaborate only, to see that rows build before they join the table
     if "--check" in sys.argv[1:]:
@@ -286,17 +295,37 @@ def main():
                     and result.read_text().split("\t", 1)[0] == "PASS"):
                 print(f"mutants: baseline {test:<22} passed in {passed_in}")
                 tests.remove(test)
+    # Most of a copy's C++ is the same for every row of a test, so one build of
+    # each test goes first: its baseline, or else its first row. The other rows
+    # of that test start once it is done and take the unchanged files from the
+    # compiler cache. Started together, they would all compile from nothing.
     baseline_copy = make_copy("baseline") if tests else None
+    followers = {}
+    leads = []
+    for row in sorted(selected, key=start_order):
+        if row["test"] in tests or row["test"] in followers:
+            followers.setdefault(row["test"], []).append(row)
+        else:
+            followers[row["test"]] = []
+            leads.append(row)
     with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-        baseline_jobs = {test: pool.submit(run_test, baseline_copy, test) for test in tests}
-        mutant_jobs = [pool.submit(run_mutant, row) for row in sorted(selected, key=start_order)]
-        baseline = {test: job.result() for test, job in baseline_jobs.items()}
+        jobs = {pool.submit(run_test, baseline_copy, test): ("baseline", test) for test in tests}
+        jobs.update({pool.submit(run_mutant, row): ("row", row["test"]) for row in leads})
+        baseline = {}
         outcomes = {}
-        for job in concurrent.futures.as_completed(mutant_jobs):
-            ident, outcome, detail, cpu, wall = job.result()
-            outcomes[ident] = (outcome, detail, cpu, wall)
-            print(f"mutants: {ident:<6} {outcome:<10} {cpu:6.0f} s CPU {wall:6.0f} s wall",
-                  flush=True)
+        while jobs:
+            done, _ = concurrent.futures.wait(jobs, return_when=concurrent.futures.FIRST_COMPLETED)
+            for job in done:
+                kind, test = jobs.pop(job)
+                for row in followers.pop(test, []):
+                    jobs[pool.submit(run_mutant, row)] = ("row", test)
+                if kind == "baseline":
+                    baseline[test] = job.result()
+                    continue
+                ident, outcome, detail, cpu, wall = job.result()
+                outcomes[ident] = (outcome, detail, cpu, wall)
+                print(f"mutants: {ident:<6} {outcome:<10} {cpu:6.0f} s CPU {wall:6.0f} s wall",
+                      flush=True)
     broken = {test for test, (kind, *_) in baseline.items() if kind != "pass"}
     for test in sorted(broken):
         print(f"FAIL  mutants: {test} fails without a mutant: {baseline[test][1]}")

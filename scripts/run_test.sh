@@ -8,8 +8,12 @@ srcs=${TEST_SRCS:-}
 flags=${TEST_FLAGS:-}
 args=${TEST_ARGS:-}
 build_jobs=${BUILD_JOBS:-2}
+build_groups=${BUILD_GROUPS:-4}
 build_timeout=${BUILD_TIMEOUT:-900}
 run_timeout=${RUN_TIMEOUT:-300}
+if [ -n "${TEST_TIMEOUT:-}" ] && [ "$TEST_TIMEOUT" -gt "$run_timeout" ]; then
+  run_timeout=$TEST_TIMEOUT
+fi
 
 outdir=${TEST_OUT:-build/test}
 build_name=${TEST_BUILD:-$name}
@@ -22,8 +26,7 @@ rm -f "$result"
 finish() {
   local status=$1 kind=$2 detail=$3
   local listed=""
-  if [ -f dv/known_issues.txt ] &&
-    grep -v '^[[:space:]]*#' dv/known_issues.txt | awk '{print $1}' | grep -qx -- "$name"; then
+  if [[ " ${KNOWN_ISSUES:-} " == *" $name "* ]]; then
     listed=" (known issue)"
   fi
   printf '%s\t%s\t%s\n' "$status" "$kind" "$detail" >"$result"
@@ -81,7 +84,7 @@ build_model() {
     -Irtl -Idv/include $flags \
     --top-module "$top" $srcs \
     -Mdir "$mdir" --build-jobs "$build_jobs" || return
-  groups=$(python3 scripts/verilator_groups.py "$mdir" "V$top" "$build_jobs") || return
+  groups=$(python3 scripts/verilator_groups.py "$mdir" "V$top" "$build_groups") || return
   mapfile -t classes <<<"$groups"
   remaining=$((build_timeout - $(date +%s) + build_start))
   [ $remaining -gt 0 ] || return 124

@@ -2,7 +2,6 @@
 # Tally the results of make test against the known-issues list
 set -u
 
-known_file=dv/known_issues.txt
 passed=0
 failed=0
 known_failed=0
@@ -10,8 +9,7 @@ known_passed=()
 unlisted_failures=()
 
 is_known() {
-  [ -f "$known_file" ] &&
-    grep -v '^[[:space:]]*#' "$known_file" | awk '{print $1}' | grep -qx -- "$1"
+  [[ " ${KNOWN_ISSUES:-} " == *" $1 "* ]]
 }
 
 for name in "$@"; do
