@@ -1,41 +1,125 @@
 Witney-LPM microarchitecture
 ============================
 
-This page is for the people who build and review the RTL. It fixes the units,
-the slot pipeline and the signals between units. What is seen at the ports is
-in the interface specification, and every shared width, opcode and offset is
-defined once in ``rtl/wtn_defs.vh``.
+Witney-LPM is built around one slot pipeline. In every cycle wtn_sched issues
+one slot, either a search or a maintenance operation of one of four agents,
+and wtn_slot_pipe carries the slot's context to every later stage. Every slot
+takes the same path through the key, bank and compare stages, and a search
+then goes on through length arbitration to its result. What is seen at the
+ports is in the interface specification, and every shared width, opcode and
+offset is defined once in ``rtl/wtn_defs.vh``.
 
-Every module takes the parameters NUM_BANKS, SET_BITS, WAYS, V4_BITS, V6_BITS,
-VRF_BITS, NH_BITS, OVF_DEPTH and REPAIR_DEPTH (full defaults 16, 12, 4, 32,
-128, 10, 20, 128, 4) and includes ``wtn_defs.vh`` after them. Vectors that
-carry one item per bank, way or class are flat, item i at ``[i*W +: W]``.
+Every module except wtn_ram_sp takes the parameters NUM_BANKS, SET_BITS, WAYS,
+V4_BITS, V6_BITS, VRF_BITS, NH_BITS, OVF_DEPTH and REPAIR_DEPTH (full defaults
+16, 12, 4, 32, 128, 10, 20, 128, 4) and includes ``wtn_defs.vh`` after them.
+wtn_ram_sp takes only DEPTH and WIDTH. Vectors that carry one item per bank,
+way or class are flat, item i at ``[i*W +: W]``.
+
+Units
+-----
+
+``rtl/wtn.f`` lists the modules in compile order. The table gives each one's
+parent and the parameters it takes beyond the common set.
+
+=============== ================= ================ ==========================================
+Module          Parent            Own parameters   Job
+=============== ================= ================ ==========================================
+wtn_top         -                 -                top level, result credit, occupancy
+                                                   counters, maintenance response
+wtn_sched       wtn_top           -                slot choice, grant and agent turns in
+                                                   cycle 0
+wtn_slot_pipe   wtn_top           -                slot context for cycles 1 to 11, write-row
+                                                   encoding, flush and pending registers
+wtn_key         wtn_top           -                per-bank set and enables, per-class tag
+                                                   (cycles 1 and 2)
+wtn_skew        wtn_key           BANK             one bank's skew matrix as fixed XOR wiring
+wtn_bank        wtn_top           -                one bank (one instance per bank), RAM
+                                                   access in cycle 3, read row registered
+wtn_ram_sp      wtn_bank, wtn_arb DEPTH, WIDTH     single-port RAM wrapper, flops or fakeram7
+                                                   macros
+wtn_cmp         wtn_top           -                SECDED decode, slot compare, per-bank best
+                                                   and error report (cycles 5 and 6)
+wtn_cmp_bank    wtn_cmp           -                entry assembly and longest match of one
+                                                   bank (one instance per bank)
+wtn_cmp_entry   wtn_cmp_bank      PAYLOAD_BITS,    variable-length compare of one assembled
+                                  ENTRY_LEN_BITS,  entry and its exact-match flag
+                                  ENTRY_TAG_BITS
+wtn_ovf         wtn_top           -                overflow store, compared in cycle 3 and
+                                                   reduced in cycles 4 to 6
+wtn_ovf_entry   wtn_ovf           -                one overflow entry and its search compare
+wtn_ovf_level   wtn_ovf, wtn_arb  INPUTS, OUTPUTS, one level of a longest-length tree, GROUP
+                                  GROUP            candidates to one
+wtn_len_pick    wtn_cmp_bank,     COUNT,           longest length among COUNT candidates,
+                wtn_ovf_level,    PAYLOAD_BITS     lowest index on a tie
+                wtn_ovf, wtn_arb
+wtn_first_set   wtn_ovf           WIDTH,           lowest set bit and its index
+                                  INDEX_BITS
+wtn_popcount    wtn_cmp, wtn_ovf  WIDTH,           adder-tree population count
+                                  COUNT_BITS
+wtn_arb         wtn_top           -                default table, length arbitration and
+                                                   result FIFO (cycles 3 to 12)
+wtn_fifo        wtn_arb, wtn_cmd  WIDTH, DEPTH     flop FIFO (16 results in wtn_arb, 4
+                                                   completion beats in wtn_cmd)
+wtn_secded_enc  wtn_slot_pipe,    DATA_BITS,       extended Hamming SECDED encoder
+                wtn_arb,          CHECK_BITS
+                wtn_secded_dec
+wtn_secded_dec  wtn_cmp, wtn_arb  DATA_BITS,       extended Hamming SECDED decoder
+                                  CHECK_BITS
+wtn_csr         wtn_top           -                s_axil registers, enable sequence,
+                                                   counters, interrupts, default-table
+                                                   window (agent 1)
+wtn_csr_check   wtn_csr           -                enable check and density warnings
+wtn_cmd         wtn_top           -                command parser, engine start, completion
+                                                   builder
+wtn_ins         wtn_top           -                insert engine (agent 2)
+wtn_ins_class   wtn_ins, wtn_del  -                class, banks, entry width and copy count
+                                                   of a route
+wtn_ins_pick    wtn_ins, wtn_del  -                row choice from a maintenance response
+wtn_ins_walk    wtn_ins           -                displacement walk, victim choice and path
+                                                   buffer
+wtn_del         wtn_top           -                delete, modify, slot access and VRF flush
+                                                   engine (agent 3)
+wtn_eng_seq     wtn_ins, wtn_del  AGENT            operation sequencer and done gap of an
+                                                   update engine
+wtn_ecc         wtn_top           -                init and clearing sweeps, repair and scrub
+                                                   (agent 0)
+wtn_ecc_queue   wtn_ecc           KEY_BITS, PUSHES repair queue of one bank or of the default
+                                                   table
+wtn_ecc_fault   wtn_ecc           FBANK_BITS       fault queue and known-poison list
+=============== ================= ================ ==========================================
 
 Slot pipeline
 -------------
 
-Each cycle wtn_top issues one slot: a search or a maintenance operation. The
-slot is issued in cycle 0 (the ``s_search`` handshake or the agent's request
-handshake) and its context is registered into stage 1. Stage n's logic runs in
-cycle n and is registered at its end.
+The slot is issued in cycle 0 (the ``s_search`` handshake or the agent's
+request handshake), and wtn_slot_pipe registers its context into stage 1.
+Stage n's logic runs in cycle n and is registered at its end.
 
-===== ======= ======================================================================
-Cycle Unit    Work
-===== ======= ======================================================================
-0     top     slot choice, context registered; write data encoded in cycle 1
-1     key     per class index field, compacted tag, fixed-tag mask
-2     key     fold and per-bank skew, per-bank set, enables; registered at the macros
-3     bank    RAM access (reads and writes happen at the end of cycle 3);
-      ovf     overflow compare against the stored entries, overflow writes;
-      arb     default-table RAM access; top: flush, pending and enable checks
-4     bank    RAM data out, group mux, registered with the set
-5     cmp     SECDED decode and correction, registered
-6     cmp     slot compare, wide-entry assembly, per-bank best; registered
-7     -       maintenance response and error reports valid (registered S6 output);
-              overflow and default results valid
-7-11  arb     length arbitration, result register; FIFO write at the end of cycle 11
-12    arb     ``m_result_valid`` from the FIFO output register
-===== ======= ======================================================================
+===== ============= ==============================================================
+Cycle Unit          Work
+===== ============= ==============================================================
+0     wtn_sched     slot choice and grant
+0     wtn_top       request of the agent named by ``issue_agent`` selected
+1     wtn_slot_pipe write row encoded, occupancy change counted
+1     wtn_key       per-class index field, compacted tag, number of fixed tag bits
+2     wtn_key       fold and per-bank skew, per-bank set and enables, registered at
+                    the macros
+3     wtn_bank      RAM access (reads and writes happen at the end of cycle 3)
+3     wtn_ovf       compare against the stored entries, overflow writes
+3     wtn_arb       default-table RAM access
+3     wtn_slot_pipe flush, pending and enable checks, flush and pending writes
+3     wtn_top       occupancy counters move
+4     wtn_bank      RAM data out, macro group mux, registered with the set
+4-6   wtn_ovf       longest match four entries at a time, exact and free entry
+4-6   wtn_arb       default entries registered, decoded and selected
+5     wtn_cmp       SECDED decode and correction, registered
+6     wtn_cmp       slot compare, wide-entry assembly, per-bank best, registered
+7     wtn_top       maintenance response assembled and broadcast
+7     wtn_ecc       error reports of wtn_cmp and wtn_arb taken into the repair queues
+7-11  wtn_arb       length arbitration and result register
+11    wtn_arb       result written into the FIFO at the end of the cycle
+12    wtn_arb       ``m_result_valid`` from the FIFO head
+===== ============= ==============================================================
 
 Cycle 3 is the linearization point. Everything a search can see (bank rows,
 overflow entries, default table, flush and pending registers, enable) is read
@@ -48,7 +132,7 @@ Maintenance agents
 
 Four agents request maintenance slots: wtn_ecc (agent 0: init sweep, clearing
 sweep, repair, scrub), wtn_csr (agent 1: default-table window), wtn_ins (agent
-2) and wtn_del (agent 3). Each drives one request port into wtn_top:
+2) and wtn_del (agent 3). Each drives one request port:
 
 ============== ===== ========= =================================================
 Signal         Dir   Width     Meaning
@@ -59,7 +143,12 @@ X_mq_last      out   1         the operation ends the agent's transaction
 X_mq_data      out   MQ_BITS   the operation, fields at ``MQ_*_LSB``
 ============== ===== ========= =================================================
 
-wtn_top grants one agent at a time, and the agent keeps the grant until an
+wtn_top gathers the valid and last bits into the vectors ``mq_valid`` and
+``mq_last`` of wtn_sched, bit i for agent i, hands each agent its bit of
+``mq_ready``, and passes the request of the agent named by ``issue_agent`` to
+wtn_slot_pipe.
+
+wtn_sched grants one agent at a time, and the agent keeps the grant until an
 operation with ``mq_last`` is issued. Between its operations an agent may wait
 for responses, and no other agent is given a slot meanwhile, so the rows an
 agent has read cannot change under it except through searches, which never
@@ -71,16 +160,16 @@ hold ``mq_valid`` high until ``mq_ready``.
 The agents take turns in the order wtn_ecc, wtn_csr, wtn_ins, wtn_del and back
 to wtn_ecc. A turn is one transaction, except that wtn_ecc may start up to
 ECC_TURN = 2 x (NUM_BANKS + 1) x REPAIR_DEPTH transactions in its turn (136, or
-12 at the reduced size). With no grant held, the grant goes to the first agent
-with ``mq_valid`` high, looking from the agent whose turn it is, and the turn
-passes to the agent after the one granted. wtn_ecc keeps the turn until it has
-started ECC_TURN transactions. An agent with nothing to do is skipped, so a
-lone requester gets every slot, and wtn_ecc is not held back at all while no
-other agent asks. wtn_ecc drops ``mq_valid`` for a few cycles between two
-repairs (one cycle to pick the next queue, one per uncorrectable way handed to
-the fault queue), so for 8 cycles after it ends a transaction in its own turn
-no other agent is granted. Otherwise the gap would pass its turn on after
-every repair.
+12 at the reduced size). With no grant held, wtn_sched gives the grant to the
+first agent with ``mq_valid`` high, looking from the agent whose turn it is,
+and the turn passes to the agent after the one granted. wtn_ecc keeps the turn
+until it has started ECC_TURN transactions, and the look then starts at
+wtn_csr. An agent with nothing to do is skipped, so a lone requester gets every
+slot, and wtn_ecc is not held back at all while no other agent asks. wtn_ecc
+drops ``mq_valid`` for a few cycles between two repairs (one cycle to pick the
+next queue, one per uncorrectable way handed to the fault queue), so for 8
+cycles after it ends a transaction in its own turn wtn_sched grants no other
+agent. Otherwise the gap would pass its turn on after every repair.
 
 As an example, take a steady flood of correctable errors while wtn_ins and
 wtn_del both run commands. wtn_ecc runs 136 transactions, wtn_csr is skipped,
@@ -112,11 +201,12 @@ agents. While an agent waits, the next maintenance slot always comes within 16
 cycles of the previous one, because the granted agent offers its next
 operation within 16 cycles and the 8-cycle hold after a wtn_ecc transaction is
 shorter than that. The first slot after the request comes within 15 cycles, and
-at most S slots of other agents come before the waiting agent's own. The waits
-at full size and (reduced size) are: wtn_ecc 863 (415), wtn_csr 5,199 (783),
-wtn_ins 4,911 (495) and wtn_del 4,687 (719) cycles. The proof of these bounds
-takes the transaction lengths and the 16-cycle step as assumptions, and the
-engines' own proofs and checkers cover them.
+at most S slots of other agents come before the waiting agent's own. For
+wtn_ecc at full size S is 1 + 19 + 33 = 53 slots, so it waits at most
+16 x 53 + 15 = 863 cycles. The interface specification gives every agent's
+wait at both sizes. The proof of these bounds takes the transaction lengths
+and the 16-cycle step as assumptions, and the engines' own proofs and checkers
+cover them.
 
 ECC_TURN is twice the number of rows the repair queues can hold, so that one
 turn of wtn_ecc repairs every queued row even with scrub reads taken in
@@ -128,103 +218,129 @@ below) and one round of the other agents (53 slots). That is 223 slots or
 bound of the interface specification. A second round of the other agents
 could only come after 136 more wtn_ecc transactions.
 
-The slot choice in cycle 0 is: a search is waiting when ``s_search_valid`` is
-high, the sweep is not running, and the result credit allows one more search.
-A maintenance operation is pending when the granted agent (or, with no grant,
-the agent the turn order picks) has ``mq_valid`` high. The slot goes to
-maintenance when one is pending and either no search is waiting or the last
-maintenance slot was issued at least 16 cycles earlier (slots t and t + 16,
-never closer). Otherwise a waiting search is accepted.
+wtn_sched chooses the slot in cycle 0. A search is waiting when
+``s_search_valid`` and ``init_done`` are high, ``sweeping`` is low, and
+``credit_ok`` is high. wtn_top keeps that result credit as the number of
+searches issued whose results have not been taken, and lowers ``credit_ok``
+when it reaches 16, the depth of the result FIFO. A maintenance operation is
+pending when the granted agent (or, with no grant, the agent the turn order
+picks) has ``mq_valid`` high. The slot goes to maintenance when one is pending
+and either no search is waiting or the last maintenance slot was issued at
+least 16 cycles earlier (slots t and t + 16, never closer). Otherwise a waiting
+search is accepted.
 
 Request fields (``X_mq_data``):
 
-=============== ================ ============================================
-Field           Width            Used by
-=============== ================ ============================================
-op              4                every operation (``MOP_*``)
-family          1                READ_KEY, OVF_WRITE, DEF_*, PENDING
-vrf             VRF_BITS         READ_KEY, OVF_WRITE, OVF_FLUSH, DEF_*,
-                                 FLUSH, PENDING
-len             8                READ_KEY, OVF_WRITE, PENDING
-addr            ADDR_BITS        READ_KEY, OVF_WRITE, PENDING (left aligned,
-                                 zero beyond the length)
-mask            NUM_BANKS        READ_SETS, WRITE_ROW (one bank)
-sets            NUM_BANKS*SET    READ_SETS per bank; WRITE_ROW and INIT_ROW use
-                                 the written bank's entry (INIT_ROW: bank 0's)
-row             WAYS*72          WRITE_ROW, way w at ``[w*72 +: 72]`` as
-                                 {check[7:0], data[63:0]}
-raw             WAYS             WRITE_ROW: 1 keeps the 72-bit word as given,
-                                 0 re-encodes data[63:0]
-old_valid       WAYS             WRITE_ROW: valid bits of the row as last read,
-                                 for occupancy
-nh              NH_BITS          OVF_WRITE, DEF_WRITE
-evalid          1                OVF_WRITE, DEF_WRITE (entry valid); FLUSH and
-                                 PENDING (register active)
-ovf_idx         OVF_IDX_BITS     OVF_WRITE, OVF_READ
-initdef         1                INIT_ROW: also write both default entries of
-                                 VRF = set
-=============== ================ ============================================
+=============== ================== ============================================
+Field           Width              Used by
+=============== ================== ============================================
+op              4                  every operation (``MOP_*``)
+family          1                  READ_KEY, READ_MOVE, OVF_WRITE, DEF_*,
+                                   PENDING
+vrf             VRF_BITS           READ_KEY, READ_MOVE, OVF_WRITE, OVF_FLUSH,
+                                   DEF_*, FLUSH, PENDING
+len             8                  READ_KEY, READ_MOVE, OVF_WRITE, PENDING
+addr            ADDR_BITS          READ_KEY, OVF_WRITE and PENDING (left
+                                   aligned, zero beyond the length), READ_MOVE
+                                   (stored tag)
+mask            NUM_BANKS          READ_SETS, READ_MOVE and WRITE_ROW (one bank
+                                   for the last two)
+sets            NUM_BANKS*SET_BITS READ_SETS, READ_MOVE and WRITE_ROW use the
+                                   entry of each named bank, and INIT_ROW uses
+                                   bank 0's entry for every bank
+row             WAYS*72            WRITE_ROW, way w at ``[w*72 +: 72]`` as
+                                   {check[7:0], data[63:0]}
+raw             WAYS               WRITE_ROW: 1 keeps the 72-bit word as given,
+                                   0 re-encodes data[63:0]
+old_valid       WAYS               WRITE_ROW: valid bits of the row as last read,
+                                   for occupancy
+nh              NH_BITS            OVF_WRITE, DEF_WRITE
+evalid          1                  OVF_WRITE and DEF_WRITE (entry valid), FLUSH
+                                   and PENDING (register active)
+ovf_idx         OVF_IDX_BITS       OVF_WRITE, OVF_READ
+initdef         1                  INIT_ROW: also write both default entries of
+                                   VRF = set
+=============== ================== ============================================
 
 ============ ===========================================================================
 Operation    Effect at cycle 3
 ============ ===========================================================================
 READ_KEY     reads every bank owned by an enabled class of the family at the set the
-             key gives; the response carries exact-match flags and the overflow
-             store's exact match and free entry
+             key gives. The response carries exact-match flags and the overflow
+             store's exact match and first free entry.
 READ_SETS    reads the masked banks at their sets and both default entries of VRF
-             = bank 0's set (scrub); searches never use it
-READ_MOVE    reads a resident entry's rows in every bank of its class: mask names
-             the entry's bank (one bit), sets its set (the bank's own entry),
+             = bank 0's set (scrub and repair). Searches never use it.
+READ_MOVE    reads a resident entry's rows in every bank of its class. mask names
+             the entry's bank (one bit), sets gives its set (the bank's own entry),
              family, vrf and len are the entry's, and addr holds its stored tag
-             left aligned (tag bit 0 at addr[ADDR_BITS-1]); the response carries
-             exact-match flags against that tag and length
-WRITE_ROW    writes one row of one bank; occupancy moves by popcount(new valid bits)
-             minus popcount(old_valid) for the owning class
-INIT_ROW     writes an empty encoded row at the set in every bank; with initdef also
-             empty default entries; set 0 zeroes the occupancy counters and
-             clears the known-poison list
+             left aligned (tag bit 0 at addr[ADDR_BITS-1]). The response carries
+             exact-match flags against that tag and length.
+WRITE_ROW    writes one row of one bank. wtn_top moves the occupancy of the owning
+             class by popcount(new valid bits) minus popcount(old_valid).
+INIT_ROW     writes an empty encoded row at the set in every bank, and with initdef
+             also empty default entries. At set 0 wtn_top zeroes the occupancy
+             counters.
 OVF_WRITE    writes overflow entry ovf_idx
 OVF_READ     reads overflow entry ovf_idx into the response
 OVF_CLEAR    empties the overflow store
 OVF_FLUSH    empties every overflow entry of vrf
 DEF_READ     reads the default entry (family, vrf)
 DEF_WRITE    writes the default entry (family, vrf) with {evalid, nh}
-FLUSH        flush register := {evalid, vrf}
-PENDING      pending register := {evalid, family, vrf, len, addr}
+FLUSH        loads the flush register with {evalid, vrf}
+PENDING      loads the pending register with {evalid, family, vrf, len, addr}
 NOP          nothing (a transaction may end with it)
 ============ ===========================================================================
 
-The response is broadcast in cycle 7 after the operation's issue:
-``mrsp_valid``, ``mrsp_agent`` (AGENT_BITS), ``mrsp_op`` and ``mrsp_data``
-(MR_BITS, fields at ``MR_*``). Only reads carry meaningful data. Per bank and
-way it gives the data (corrected where correctable, as stored otherwise), the
-stored check bits, the error class and the exact-match flag, and per bank the
-set that was read (``MR_SETS_LSB``), so an agent can write back a row found by
-READ_KEY without recomputing the skew. The flag is set on
-the first way of an entry that is valid, of the bank's class width, and equal
-to the request in family, VRF, stored length and the whole tag.
+The response is broadcast 7 cycles after the operation's issue. wtn_top
+assembles it from the cycle-7 outputs of wtn_cmp, wtn_ovf and wtn_arb, and
+every agent takes it on the same four inputs:
 
-An agent tells wtn_cmd a command is done no earlier than four cycles after its
-last operation was issued, so every write has passed cycle 3.
+============== ===== ============ ===============================================
+Signal         Dir   Width        Meaning
+============== ===== ============ ===============================================
+mrsp_valid     in    1            a maintenance operation is in cycle 7
+mrsp_agent     in    AGENT_BITS   agent that issued it
+mrsp_op        in    MOP_BITS     its operation
+mrsp_data      in    MR_BITS      response fields at ``MR_*``
+============== ===== ============ ===============================================
+
+Only reads carry meaningful data. Per bank and way the response gives the data
+(corrected where correctable, as stored otherwise), the stored check bits, the
+error class and the exact-match flag, and per bank the set that was read
+(``MR_SETS_LSB``), so an agent can write back a row found by READ_KEY without
+recomputing the skew. The flag is set on the first way of an entry that is
+valid, of the bank's class width, free of uncorrectable ways, and equal to the
+request in family, VRF, stored length and the whole tag.
+
+wtn_eng_seq holds an engine's done pulse until at least four cycles after its
+last operation was issued, so every write of the command has passed cycle 3
+when wtn_cmd builds the completion. wtn_csr keeps DEF_STATUS.busy high for at
+least four cycles after its DEF_WRITE issues, for the same reason.
 
 Pending and flush registers
 ---------------------------
 
-The flush register (active, VRF) makes every search of that VRF a miss. The
-pending register (active, family, VRF, length, prefix) hides the copies of a
-multi-copy insert until all are placed: a search of that family and VRF whose
-address lies in the pending prefix ignores every slot match of exactly the
-pending length. Two routes of one length that cover one address are the same
+Both registers sit in wtn_slot_pipe, which loads them with the FLUSH and
+PENDING operations and checks every search against them in cycle 3. The
+verdicts ride along with the search, as ``s7_force_miss`` to wtn_arb and as
+``s5_hide_valid`` and ``s5_hide_len`` to wtn_cmp.
+
+The flush register (active, VRF) makes every search of that VRF a miss in
+both families. The pending register (active, family, VRF, length, prefix)
+hides the copies of a multi-copy insert until all are placed. A search of that
+family and VRF whose address lies in the pending prefix ignores every slot
+match of exactly the pending length. Two routes of one length that cover one address are the same
 route, so only the pending route's copies are hidden. The insert sets the
 register, writes its copies, and clears it, so the route appears at once. If a
 copy fails, the copies already written are removed while still hidden and the
 route goes to the overflow store unexpanded, or the insert completes FULL.
-This replaces the overflow reservation of the first plan, which refused
+No overflow entry is reserved up front, because a reservation would refuse
 expanded routes with FULL whenever the overflow store was full.
 
 The flush sweep in wtn_del runs one transaction at a time: READ_SETS of every
 bank at the sweep set, then a WRITE_ROW of one bank that holds entries of the
-VRF (the one with the lowest number), or a NOP when none is left. The write
+VRF (the one with the lowest number, chosen by wtn_ins_pick), or a NOP when
+none is left. The write
 clears every way whose head way holds the VRF, re-encodes the other readable
 ways and keeps uncorrectable ones raw. After a write the next transaction reads
 the same set again. That read does two jobs: it checks the row just written,
@@ -237,8 +353,9 @@ transactions and never more than NUM_BANKS + 1.
 The check marks a way bad when it was written with fresh check bits and reads
 back with any error, or when it was cleared and still reads valid. wtn_del
 sends the bad ways with their bank and set to wtn_ecc (``del_fault_valid``,
-``del_fault_bank``, ``del_fault_set``, ``del_fault_ways``) in the cycle after
-the response. wtn_ecc holds them in one register until its fault-queue feed is
+``del_fault_bank``, ``del_fault_set``, ``del_fault_ways``, wired to the
+``check_fault_*`` inputs of wtn_ecc) in the cycle after the response. wtn_ecc
+holds them in one register until its fault-queue feed is
 free and no repair read is waiting for its response, then feeds them one way
 per cycle like the uncorrectable ways of a repair, so they enter the fault
 queue and the known-poison list. Two flush checks are at least ten cycles
@@ -249,9 +366,11 @@ wtn_del holds the grant, so a check is never lost. wtn_ecc_chk asserts this.
 Insert and the displacement walk
 --------------------------------
 
-An insert is run copy by copy. Each copy is one maintenance transaction, and
-wtn_top holds the grant for the whole of it, so no other agent writes a row
-between the copy's reads and its writes.
+An insert is run copy by copy in wtn_ins. wtn_ins_class gives the route's
+class, its banks, its entry width and the number of copies, and wtn_eng_seq
+offers the engine's operations one at a time. Each copy is one maintenance
+transaction, and wtn_sched holds the grant for the whole of it, so no other
+agent writes a row between the copy's reads and its writes.
 
 Copy 0 starts with READ_KEY. An exact match in a bank or in the overflow store
 ends the insert with EXISTS and nothing written. Only then, for a route of
@@ -268,15 +387,15 @@ an entry over an uncorrectable slot. A correctable slot listed by a flush check
 can take an entry, and the write takes it off the known-poison list.
 
 When a candidate row has a free position of the entry width, the copy is
-written there with one WRITE_ROW (the row with the most free slots, lowest bank
-on a tie). Otherwise the copy walks:
+written there with one WRITE_ROW. wtn_ins_pick chooses the row with the most
+free slots, the lowest bank on a tie. Otherwise the copy walks:
 
 1. A victim is picked in the rows just read. In the first step these are the
    copy's candidate rows in every bank of the class. In later steps they are
    the previous victim's rows in the class's other banks (never the bank the
-   previous victim sits in). The bank is chosen at random (a 16-bit LFSR with
-   a rotating priority from a random start), then the position in the row the
-   same way.
+   previous victim sits in). The bank is chosen at random (a rotating
+   priority from a random start, taken from a 16-bit LFSR in wtn_ins_walk),
+   then the position in the row the same way.
 2. A position can be a victim only if it holds a well-formed entry of the
    class's width (every way valid, of the width's types, and no uncorrectable
    way), and the walk has not already picked that position of that row
@@ -365,129 +484,466 @@ reads, a read and a write per placed copy and the overflow write.
 Unit ports
 ----------
 
-wtn_key (cycles 1 and 2). Inputs in cycle 1 from the context: ``s1_valid``,
-``s1_search``, ``s1_op``, ``s1_family``, ``s1_vrf``, ``s1_addr``, ``s1_mask``,
-``s1_sets``, ``s1_enabled``; ``class_cfg`` (NUM_CLASSES*CC_BITS) and
-``bank_owner`` (NUM_BANKS*BO_BITS) from wtn_csr. Outputs valid in cycle 3:
-``s3_en`` and ``s3_we`` (NUM_BANKS), ``s3_set`` (NUM_BANKS*SET_BITS) and
-``s3_class_tag`` (FAMILY_CLASSES*TAG_BITS, the compacted tag for each class of
-the slot's family, left aligned). A search while disabled enables no bank.
+Every clocked unit also has ``clk`` and ``rst_n``, which the tables leave out.
+Directions are seen from the unit.
 
-wtn_skew. Combinational, one instance per bank with parameter ``BANK``:
-``fold`` (SET_BITS) to ``hash`` (SET_BITS), the bank's skew matrix as fixed
-XOR wiring worked out at elaboration. wtn_key forms the fold of every lane and
-does the inverse for READ_MOVE from the per-bank hashes.
+wtn_top instantiates and wires the units. Beyond the wiring it keeps the result
+credit that guards the result FIFO, moves the per-class occupancy counters with
+the WRITE_ROW and INIT_ROW operations in their cycle 3, raises
+``cnt_maint_cmd`` for every maintenance slot issued to wtn_ins or wtn_del, and
+assembles the maintenance response. It also prepares the default-table access
+of wtn_arb: a search taken while disabled does not reach the table, and INIT_ROW
+and READ_SETS address it by bank 0's set instead of the VRF.
 
-wtn_bank (cycles 3 and 4), one per bank: ``en``, ``we``, ``set``, ``wdata``
-(ROW_BITS) in cycle 3; ``rd_valid``, ``rd_set`` and ``rd_row`` registered, valid
-in cycle 5. The RAM is ``u_ram`` of type wtn_ram_sp.
+wtn_sched
+~~~~~~~~~
 
-wtn_ram_sp: ``clk``, ``en``, ``we``, ``addr``, ``wdata``, ``rdata``; read data
-in the cycle after the access. Parameters DEPTH and WIDTH. With
-``WTN_ASAP7_MACROS`` defined it tiles fakeram7 macros, otherwise it declares a
-behavioural array ``mem`` that starts from random contents in simulation.
+================ ===== ============ ===============================================
+Signal           Dir   Width        Meaning
+================ ===== ============ ===============================================
+init_done        in    1            the init sweep has ended (wtn_ecc)
+sweeping         in    1            a sweep is running (wtn_ecc)
+credit_ok        in    1            the result credit allows a search (wtn_top)
+s_search_valid   in    1            top-level port
+s_search_ready   out   1            top-level port
+mq_valid         in    4            ``X_mq_valid`` of every agent, bit i for agent i
+mq_last          in    4            ``X_mq_last`` of every agent
+mq_ready         out   4            ``X_mq_ready`` of every agent
+issue_search     out   1            a search is issued in this cycle
+issue_maint      out   1            a maintenance operation is issued
+issue_agent      out   AGENT_BITS   agent whose request is selected
+================ ===== ============ ===============================================
 
-wtn_cmp (cycles 5 and 6). Inputs in cycle 5: ``s5_valid``, ``s5_search``,
-``s5_op``, ``s5_family``, ``s5_vrf``, ``s5_len``, ``s5_class_tag``,
-``s5_hide_valid``, ``s5_hide_len``, ``s5_rows`` (NUM_BANKS*ROW_BITS),
-``s5_read`` (NUM_BANKS), ``s5_sets``, and the configuration buses. Outputs
-valid in cycle 7: ``s7_bank_hit``, ``s7_bank_len``, ``s7_bank_nh`` (best per
-bank, lowest way on a tie), ``s7_error``, the error report (``s7_rpt_valid``,
-``s7_rpt_corr`` and ``s7_rpt_unc`` per bank and way, ``s7_rpt_sets``),
-``s7_corr_count`` and ``s7_unc_count``, and the response rows
-(``s7_mrsp_rows``, ``s7_mrsp_read``).
+wtn_slot_pipe
+~~~~~~~~~~~~~
 
-wtn_ovf. Inputs in cycle 3: ``s3_valid``, ``s3_search``, ``s3_op``,
-``s3_family``, ``s3_vrf``, ``s3_len``, ``s3_addr``, ``s3_nh``, ``s3_evalid``,
-``s3_idx``. Outputs valid in cycle 7: ``s7_hit``, ``s7_len``, ``s7_nh``
-(longest match, lowest entry on a tie), ``s7_exact_hit``, ``s7_exact_idx``,
-``s7_free_hit``, ``s7_free_idx``, ``s7_count`` and the read entry
-(``s7_rd_*``). ``count`` is also given live for OVF_COUNT.
+================================ ===== ================ =================================
+Signal                           Dir   Width            Meaning
+================================ ===== ================ =================================
+enabled                          in    1                effective enable (wtn_csr)
+issue_search, issue_maint        in    1                from wtn_sched
+issue_agent                      in    AGENT_BITS       from wtn_sched
+search_vrf                       in    VRF_BITS         ``s_search_vrf``
+search_family                    in    1                ``s_search_family``
+search_addr                      in    ADDR_BITS        ``s_search_addr``
+search_tag                       in    16               ``s_search_tag``
+mq_data                          in    MQ_BITS          request selected by wtn_top
+s1_valid to s1_enabled           out   see wtn_key      stage-1 context
+s3_valid to s3_vrf               out   see wtn_ovf      cycle-3 context, also to wtn_arb
+                                                        and wtn_ecc
+s3_len, s3_addr, s3_nh           out   see wtn_ovf      as above
+s3_evalid, s3_ovf_idx            out   see wtn_ovf      as above (s3_ovf_idx to s3_idx)
+s3_mask                          out   NUM_BANKS        request mask (write snoop)
+s3_first_set                     out   SET_BITS         bank 0's entry of the request sets
+s3_row                           out   ROW_BITS         encoded write row to every bank
+s3_raw                           out   WAYS             ways written as given
+s3_initdef                       out   1                request field
+s3_occ_delta                     out   DELTA_BITS       signed change of valid slots
+s3_written_bank                  out   BANK_BITS        bank of a WRITE_ROW
+s3_written_set                   out   SET_BITS         its set
+s3_enabled                       out   1                enable when the slot was issued
+s3_class_tag                     in    see wtn_key      carried on to stage 5
+s5_valid to s5_hide_len          out   see wtn_cmp      stage-5 context
+s7_valid, s7_search              out   1                stage-7 context
+s7_op                            out   MOP_BITS         operation, for the response
+s7_agent                         out   AGENT_BITS       agent, for the response
+s7_family, s7_tag, s7_force_miss out   see wtn_arb      search context
+pipe_empty                       out   1                no search issued while enabled
+                                                        is in cycles 1 to 11
+================================ ===== ================ =================================
 
-wtn_arb. The default table (one wtn_ram_sp per family, 2^VRF_BITS entries of
-{valid, next hop} and six check bits) is accessed in cycle 3 from ``s3_*``
-context. Inputs in cycle 7: the per-bank bests, ``s7_error``, the overflow
-result and the context (``s7_valid``, ``s7_search``, ``s7_tag``,
-``s7_force_miss``, ``s7_family``). It gives the default-table response fields
-and default error reports in cycle 7, and drives ``m_result_*`` with the
-16-entry FIFO. ``res_push``, ``res_hit`` and ``res_err`` pulse for the counters.
+DELTA_BITS is $clog2(WAYS + 1) + 1. The write row is encoded in cycle 1 with
+one wtn_secded_enc per way, and INIT_ROW forces an all-zero row with no raw
+ways, so it writes empty slots with correct check bits.
 
-wtn_ecc. Error reports from wtn_cmp and wtn_arb in cycle 7; the maintenance
-response; ``clear_req``, ``scrub_rate`` and ``fault_pop`` from wtn_csr; the
-cycle-3 write snoop, which removes known-poison entries. It is agent 0 and gives ``init_done``, ``sweeping``, the fault queue
-head and counts, and counter strobes.
+wtn_key
+~~~~~~~
 
-wtn_cmd. ``s_cmd`` and ``m_cpl``; one command at a time to wtn_ins (INSERT)
-or wtn_del (the rest) through ``ins_*`` or ``del_*`` start and done
-handshakes; ``enabled`` from wtn_csr sampled at each command's start;
-``busy`` to wtn_csr; a completion strobe with its status for the counters.
+============== ===== ======================== =========================================
+Signal         Dir   Width                    Meaning
+============== ===== ======================== =========================================
+s1_valid       in    1                        a slot is in stage 1
+s1_search      in    1                        the slot is a search
+s1_op          in    MOP_BITS                 operation (MOP_NOP for a search)
+s1_family      in    1                        family
+s1_vrf         in    VRF_BITS                 VRF
+s1_addr        in    ADDR_BITS                address, or a READ_MOVE victim's tag
+s1_mask        in    NUM_BANKS                request mask
+s1_sets        in    NUM_BANKS*SET_BITS       request sets
+s1_enabled     in    1                        enable when the slot was issued
+class_cfg      in    NUM_CLASSES*CC_BITS      from wtn_csr
+bank_owner     in    NUM_BANKS*BO_BITS        from wtn_csr
+s3_en          out   NUM_BANKS                bank enables, valid in cycle 3
+s3_we          out   NUM_BANKS                bank write enables
+s3_set         out   NUM_BANKS*SET_BITS       set of every bank
+s3_class_tag   out   FAMILY_CLASSES*TAG_BITS  compacted tag of each class of the
+                                              slot's family, left aligned
+============== ===== ======================== =========================================
 
-wtn_csr. ``s_axil``; class, ownership and control outputs; the enable check,
-the clearing request, the default window as agent 1; status, counters, fault
-queue access and ``irq``.
+A search or READ_KEY enables every bank owned by an enabled class of its
+family at its skewed set. A search while disabled enables no bank. READ_SETS
+and WRITE_ROW use the masked banks at their given sets, and INIT_ROW writes
+every bank at bank 0's set. READ_MOVE enables every bank of the victim bank's
+class, recovers the index from the victim bank's hash and set, and skews it
+for every bank.
+
+wtn_skew
+~~~~~~~~
+
+======== ===== ========= ====================================================
+Signal   Dir   Width     Meaning
+======== ===== ========= ====================================================
+fold     in    SET_BITS  fold of the lane that owns the bank
+hash     out   SET_BITS  the bank's skew matrix times the fold
+======== ===== ========= ====================================================
+
+wtn_skew is combinational. wtn_key has one instance per bank, with parameter
+BANK, and the matrix rows are worked out at elaboration, so every hash bit is
+a fixed XOR of fold bits.
+
+wtn_bank
+~~~~~~~~
+
+========== ===== =========== ==================================================
+Signal     Dir   Width       Meaning
+========== ===== =========== ==================================================
+en         in    1           access in cycle 3 (``s3_en``)
+we         in    1           write (``s3_we``)
+set        in    SET_BITS    set (``s3_set``)
+wdata      in    ROW_BITS    encoded row (``s3_row``)
+rd_valid   out   1           a read of this bank, valid in cycle 5
+rd_set     out   SET_BITS    set that was read
+rd_row     out   ROW_BITS    row read, way w at ``[w*72 +: 72]``
+========== ===== =========== ==================================================
+
+The RAM is ``u_ram`` of type wtn_ram_sp.
+
+wtn_ram_sp
+~~~~~~~~~~
+
+======== ===== ============== =================================================
+Signal   Dir   Width          Meaning
+======== ===== ============== =================================================
+en       in    1              access
+we       in    1              write
+addr     in    $clog2(DEPTH)  word address
+wdata    in    WIDTH          write data
+rdata    out   WIDTH          read data, in the cycle after a read
+======== ===== ============== =================================================
+
+Without ``WTN_ASAP7_MACROS`` the RAM is a behavioural array ``mem`` that
+starts from random contents in simulation. With the define, a RAM above 4,096
+bits is tiled from fakeram7 macros as the interface specification describes
+under SRAM macros.
+
+wtn_cmp
+~~~~~~~
+
+============== ===== ======================== =========================================
+Signal         Dir   Width                    Meaning
+============== ===== ======================== =========================================
+class_cfg      in    NUM_CLASSES*CC_BITS      from wtn_csr, registered inside
+bank_owner     in    NUM_BANKS*BO_BITS        from wtn_csr, registered inside
+s5_valid       in    1                        a slot is in cycle 5
+s5_search      in    1                        the slot is a search
+s5_op          in    MOP_BITS                 operation
+s5_family      in    1                        family
+s5_vrf         in    VRF_BITS                 VRF
+s5_len         in    LEN_BITS                 length for the exact-match flag
+s5_class_tag   in    FAMILY_CLASSES*TAG_BITS  tags from wtn_key
+s5_hide_valid  in    1                        the pending register hides matches
+s5_hide_len    in    LEN_BITS                 the pending length
+s5_rows        in    NUM_BANKS*ROW_BITS       ``rd_row`` of every bank
+s5_read        in    NUM_BANKS                ``rd_valid`` of every bank
+s5_sets        in    NUM_BANKS*SET_BITS       ``rd_set`` of every bank
+s7_bank_hit    out   NUM_BANKS                the bank has a match
+s7_bank_len    out   NUM_BANKS*LEN_BITS       best length per bank
+s7_bank_nh     out   NUM_BANKS*NH_BITS        its next hop (lowest way on a tie)
+s7_error       out   1                        a slot read had an error
+s7_rpt_valid   out   NUM_BANKS                the bank's row had an error
+s7_rpt_corr    out   NUM_BANKS*WAYS           correctable ways
+s7_rpt_unc     out   NUM_BANKS*WAYS           uncorrectable ways
+s7_rpt_sets    out   NUM_BANKS*SET_BITS       sets read
+s7_corr_count  out   8                        correctable slots in this read
+s7_unc_count   out   8                        uncorrectable slots in this read
+s7_mrsp_rows   out   MR_ROWS_BITS             response rows (maintenance reads only)
+s7_mrsp_read   out   NUM_BANKS                banks read
+============== ===== ======================== =========================================
+
+Each bank's compare is a wtn_cmp_bank, which assembles the entries of its
+class's width, compares each with a wtn_cmp_entry and picks the longest with
+wtn_len_pick. A slot with an uncorrectable error matches nothing.
+
+wtn_ovf
+~~~~~~~
+
+============== ===== ============== =================================================
+Signal         Dir   Width          Meaning
+============== ===== ============== =================================================
+s3_valid       in    1              a slot is in cycle 3
+s3_search      in    1              the slot is a search
+s3_op          in    MOP_BITS       operation
+s3_family      in    1              family
+s3_vrf         in    VRF_BITS       VRF
+s3_len         in    LEN_BITS       length (READ_KEY, OVF_WRITE)
+s3_addr        in    ADDR_BITS      address or prefix
+s3_nh          in    NH_BITS        next hop (OVF_WRITE)
+s3_evalid      in    1              entry valid (OVF_WRITE)
+s3_idx         in    OVF_IDX_BITS   entry (OVF_WRITE, OVF_READ)
+s7_hit         out   1              a search matched an entry
+s7_len         out   LEN_BITS       longest matching length
+s7_nh          out   NH_BITS        its next hop (lowest entry on a tie)
+s7_exact_hit   out   1              READ_KEY found the route
+s7_exact_idx   out   OVF_IDX_BITS   its entry
+s7_free_hit    out   1              an entry is free
+s7_free_idx    out   OVF_IDX_BITS   the lowest free entry
+s7_count       out   OVF_CNT_BITS   valid entries
+s7_rd_valid    out   1              OVF_READ entry: valid
+s7_rd_family   out   1              family
+s7_rd_vrf      out   VRF_BITS       VRF
+s7_rd_len      out   LEN_BITS       length
+s7_rd_addr     out   ADDR_BITS      prefix
+s7_rd_nh       out   NH_BITS        next hop
+count          out   OVF_CNT_BITS   live count for OVF_COUNT
+============== ===== ============== =================================================
+
+The entries are wtn_ovf_entry flops. Cycles 4 and 5 each reduce the matches
+four to one with wtn_ovf_level, cycle 6 picks the last with wtn_len_pick, and
+wtn_first_set finds the exact and free entries in cycle 4.
+
+wtn_arb
+~~~~~~~
+
+=============== ===== ================== =========================================
+Signal          Dir   Width              Meaning
+=============== ===== ================== =========================================
+s3_valid        in    1                  slot in cycle 3 that may use the table
+s3_search       in    1                  the slot is a search
+s3_op           in    MOP_BITS           operation
+s3_family       in    1                  family
+s3_vrf          in    VRF_BITS           table address
+s3_nh           in    NH_BITS            next hop (DEF_WRITE)
+s3_evalid       in    1                  entry valid (DEF_WRITE)
+s3_initdef      in    1                  INIT_ROW also writes the entries
+s7_valid        in    1                  a slot is in cycle 7
+s7_search       in    1                  the slot is a search
+s7_tag          in    16                 search tag
+s7_force_miss   in    1                  flush or enable forces a miss
+s7_family       in    1                  family
+s7_bank_hit     in    NUM_BANKS          from wtn_cmp
+s7_bank_len     in    NUM_BANKS*LEN_BITS from wtn_cmp
+s7_bank_nh      in    NUM_BANKS*NH_BITS  from wtn_cmp
+s7_error        in    1                  from wtn_cmp
+s7_ovf_hit      in    1                  from wtn_ovf
+s7_ovf_len      in    LEN_BITS           from wtn_ovf
+s7_ovf_nh       in    NH_BITS            from wtn_ovf
+def_rsp_valid   out   1                  valid bit of the entry of the slot's
+                                         family, for the response
+def_rsp_nh      out   NH_BITS            its next hop
+def_rsp_err     out   2                  its error class
+def_rpt_valid   out   2                  per family, the entry read had an error
+def_rpt_vrf     out   VRF_BITS           VRF of both entries
+def_rpt_err     out   4                  error class per family
+m_result_*      -     see interface      top-level ports
+res_push        out   1                  a result enters the FIFO
+res_hit         out   1                  it is a hit
+res_err         out   1                  it has the error flag
+=============== ===== ================== =========================================
+
+The default table is one wtn_ram_sp per family, 2^VRF_BITS entries of
+{valid, next hop} under six check bits, read in cycle 3 and decoded by cycle 7.
+From cycle 7 the per-bank bests are reduced four banks at a time
+(wtn_ovf_level), then against the overflow result with the overflow store last
+on a tie (wtn_len_pick), and a miss falls back to the family's default. The
+result FIFO is a 16-entry wtn_fifo.
 
 Signals between the control units
 ---------------------------------
 
-The names below are the port names on both sides. wtn_top wires them.
+The names below are the port names on both sides, except that wtn_ecc calls the
+flush-check inputs ``check_fault_*``. wtn_top wires them.
 
-wtn_cmd to the engines. One command is started at a time, on ``ins_start_valid``
-(INSERT) or ``del_start_valid`` (DELETE, MODIFY, READ_SLOT, WRITE_SLOT,
-FLUSH_VRF), each with its ``_ready``. The command fields are shared:
+wtn_cmd
+~~~~~~~
 
-================= ================ ==================================================
-Signal            Width            Meaning
-================= ================ ==================================================
-cmd_op            4                opcode
-cmd_family        1                family of the route
-cmd_vrf           VRF_BITS         VRF (FLUSH_VRF too)
-cmd_len           8                length
-cmd_addr          ADDR_BITS        route address, zero beyond cmd_len; for an
-                                   overflow WRITE_SLOT the entry's prefix (beats B, C)
-cmd_nh            NH_BITS          next hop (INSERT, MODIFY)
-cmd_loc_space     1                READ_SLOT, WRITE_SLOT: 0 bank, 1 overflow
-cmd_loc_bank      BANK_BITS        bank
-cmd_loc_index     LOC_INDEX_BITS   set or overflow entry
-cmd_loc_way       WAY_BITS         way
-cmd_wdata         64               WRITE_SLOT: slot data, or beat A of an overflow entry
-================= ================ ==================================================
+================= ===== ============== ==============================================
+Signal            Dir   Width          Meaning
+================= ===== ============== ==============================================
+init_done         in    1              from wtn_ecc
+sweeping          in    1              from wtn_ecc
+enabled           in    1              effective enable (wtn_csr)
+s_cmd_*, m_cpl_*  -     see interface  top-level ports
+ins_start_valid   out   1              start wtn_ins (INSERT)
+ins_start_ready   in    1              wtn_ins is idle
+del_start_valid   out   1              start wtn_del (DELETE, MODIFY, READ_SLOT,
+                                       WRITE_SLOT, FLUSH_VRF)
+del_start_ready   in    1              wtn_del is idle
+ins_done_valid    in    1              one-cycle done pulse of wtn_ins
+ins_done_status   in    4              its status (``ST_*``)
+del_done_valid    in    1              one-cycle done pulse of wtn_del
+del_done_status   in    4              its status
+del_rd_data       in    64             READ_SLOT: slot data or beat A
+del_rd_check      in    8              READ_SLOT of a bank slot: stored check bits
+del_rd_err        in    2              READ_SLOT of a bank slot: error class
+del_rd_prefix     in    ADDR_BITS      READ_SLOT of an overflow entry: beats B and C
+cmd_busy          out   1              a command is being received, executed or
+                                       completed (to wtn_csr)
+cpl_count_valid   out   1              a completion was built (to wtn_csr)
+cpl_count_status  out   4              its status
+================= ===== ============== ==============================================
 
-The engine answers with a one-cycle ``ins_done_valid`` with ``ins_done_status``,
-or ``del_done_valid`` with ``del_done_status``, ``del_rd_data`` (64, slot data
-or beat A), ``del_rd_check`` (8), ``del_rd_err`` (2) and ``del_rd_prefix``
-(ADDR_BITS, beats B and C). wtn_cmd completes BAD_COMMAND and DISABLED itself
-and never starts an engine for them. It gives ``cmd_busy`` (a command is being
-received, executed or completed) and, per completion, ``cpl_count_valid`` with
-``cpl_count_status``.
+The command fields go from wtn_cmd to both engines and are held while an
+engine runs. wtn_ins takes only the route fields (family to next hop).
 
-wtn_csr outputs: ``class_cfg`` (NUM_CLASSES*CC_BITS), ``bank_owner``
-(NUM_BANKS*BO_BITS), ``enabled`` (effective enable for searches and new
-commands), ``clear_req`` (one-cycle request for a clearing sweep),
-``scrub_rate`` (32), ``fault_pop`` (one cycle). Inputs: ``init_done``,
-``sweeping``, ``cmd_busy``, ``pipe_empty`` (no search in cycles 1 to 11),
-``class_occ`` (NUM_CLASSES*OCC_BITS), ``ovf_count``, ``fault_valid``,
-``fault_bank`` (5), ``fault_way`` (8), ``fault_set`` (16), ``fault_count`` (5),
-``fault_lost`` (16), ``fault_overflow`` and ``report_dropped`` (one-cycle
-events), and the counter events ``cnt_search``, ``cnt_res_push``,
-``cnt_res_hit``, ``cnt_res_err``, ``cpl_count_valid``, ``cpl_count_status``,
-``cnt_maint_cmd``, ``cnt_corr`` (8, errors in one read), ``cnt_unc`` (8),
-``cnt_dropped``, ``cnt_scrub_pass``, ``cnt_repair``. wtn_csr is agent 1 for the
-default window (``csr_mq_*`` and the response).
+================= ===== ================ ==================================================
+Signal            Dir   Width            Meaning
+================= ===== ================ ==================================================
+cmd_op            out   4                opcode
+cmd_family        out   1                family of the route
+cmd_vrf           out   VRF_BITS         VRF (FLUSH_VRF too)
+cmd_len           out   8                length
+cmd_addr          out   ADDR_BITS        route address, zero beyond cmd_len, or the
+                                         prefix of an overflow WRITE_SLOT as given
+                                         (beats B and C)
+cmd_nh            out   NH_BITS          next hop (INSERT, MODIFY)
+cmd_loc_space     out   1                READ_SLOT, WRITE_SLOT: 0 bank, 1 overflow
+cmd_loc_bank      out   BANK_BITS        bank
+cmd_loc_index     out   LOC_INDEX_BITS   set or overflow entry
+cmd_loc_way       out   WAY_BITS         way
+cmd_wdata         out   64               WRITE_SLOT: slot data, or beat A of an overflow
+                                         entry
+================= ===== ================ ==================================================
 
-Enable sequence. Writing CTRL.enable = 1 runs the enable check. A failure sets
-config_error and leaves CTRL.enable at 0. A pass after any class or ownership
-write raises ``clear_req``; ``enabled`` rises once ``sweeping`` has risen and
-fallen again. Writing 0 drops ``enabled`` at once; a command already started
-runs to its end because the engines never look at ``enabled``.
+wtn_cmd takes header beats only while ``init_done`` is high and ``sweeping``
+is low. Once a packet's last beat is in and the completion builder is free, it
+completes BAD_COMMAND itself for a malformed packet and DISABLED for any other
+while ``enabled`` is low, and starts no engine for either. Otherwise it starts
+one engine and waits for its done pulse. The completion beats go through a
+four-beat wtn_fifo in front of ``m_cpl``, so the next packet can be received
+while a completion waits.
 
-wtn_ecc inputs: the cmp report (``s7_rpt_*``), the default report from wtn_arb
-(``def_rpt_valid`` and ``def_rpt_err`` per family, ``def_rpt_vrf``, both
-families in one cycle), the maintenance response, the cycle-3 write snoop
-(``s3_valid``, ``s3_search``, ``s3_op``, ``s3_mask``, ``s3_set`` of the
-written bank, ``s3_raw``, ``s3_family``, ``s3_vrf``) used to drop known-poison
-entries that a write re-encodes, ``clear_req``, ``scrub_rate`` and
-``fault_pop``. It starts the init sweep by itself after reset (INIT_ROW with
-initdef, then OVF_CLEAR).
+wtn_ins and wtn_del also take ``class_cfg`` and ``bank_owner`` from wtn_csr,
+drive their request ports (``ins_mq_*``, ``del_mq_*``) and take the
+maintenance response. Both use wtn_ins_class to find the class, banks, entry
+width and copy count of a route, wtn_ins_pick to choose a row from a response,
+and wtn_eng_seq to offer one operation at a time and time the done pulse.
+
+wtn_del to wtn_ecc
+~~~~~~~~~~~~~~~~~~
+
+================= ===== ============ ================================================
+Signal            Dir   Width        Meaning
+================= ===== ============ ================================================
+del_fault_valid   out   1            a flush check found bad ways (one cycle)
+del_fault_bank    out   BANK_BITS    bank of the checked row
+del_fault_set     out   SET_BITS     set of the checked row
+del_fault_ways    out   WAYS         ways found bad
+================= ===== ============ ================================================
+
+wtn_csr
+~~~~~~~
+
+================= ===== ===================== ==========================================
+Signal            Dir   Width                 Meaning
+================= ===== ===================== ==========================================
+s_axil_*, irq     -     see interface         top-level ports
+class_cfg         out   NUM_CLASSES*CC_BITS   class registers
+bank_owner        out   NUM_BANKS*BO_BITS     ownership registers
+enabled           out   1                     effective enable for searches and new
+                                              commands
+clear_req         out   1                     one-cycle request for a clearing sweep
+scrub_rate        out   32                    SCRUB_RATE
+fault_pop         out   1                     one-cycle pop of the fault queue head
+csr_mq_*          out   as X_mq_*             agent 1 request port
+mrsp_*            in    as mrsp_*             maintenance response
+init_done         in    1                     from wtn_ecc
+sweeping          in    1                     from wtn_ecc
+cmd_busy          in    1                     from wtn_cmd
+pipe_empty        in    1                     from wtn_slot_pipe
+class_occ         in    NUM_CLASSES*OCC_BITS  occupancy counters (wtn_top)
+ovf_count         in    OVF_CNT_BITS          live overflow count (wtn_ovf)
+fault_valid       in    1                     fault queue head valid (wtn_ecc)
+fault_bank        in    5                     head bank
+fault_way         in    8                     head way
+fault_set         in    16                    head set
+fault_count       in    5                     fault queue entries
+fault_lost        in    16                    faults lost while full (saturating)
+fault_overflow    in    1                     a fault was lost (event)
+report_dropped    in    1                     a report was dropped (event)
+cnt_search        in    1                     a search was issued (wtn_top)
+cnt_res_push      in    1                     ``res_push`` of wtn_arb
+cnt_res_hit       in    1                     ``res_hit`` of wtn_arb
+cnt_res_err       in    1                     ``res_err`` of wtn_arb
+cpl_count_valid   in    1                     from wtn_cmd
+cpl_count_status  in    4                     from wtn_cmd
+cnt_maint_cmd     in    1                     a slot went to wtn_ins or wtn_del
+cnt_corr          in    8                     ``s7_corr_count`` of wtn_cmp
+cnt_unc           in    8                     ``s7_unc_count`` of wtn_cmp
+cnt_dropped       in    1                     from wtn_ecc
+cnt_scrub_pass    in    1                     from wtn_ecc
+cnt_repair        in    1                     from wtn_ecc
+================= ===== ===================== ==========================================
+
+Enable sequence. Writing CTRL.enable = 1 runs the enable check in
+wtn_csr_check. A failure sets config_error and leaves CTRL.enable at 0. A pass
+after any class or ownership write raises ``clear_req``, and ``enabled`` rises
+once ``sweeping`` has risen and fallen again. Writing 0 drops ``enabled`` at
+once. A command already started runs to its end, because the engines never
+look at ``enabled``.
+
+wtn_ecc
+~~~~~~~
+
+=================== ===== ====================== =========================================
+Signal              Dir   Width                  Meaning
+=================== ===== ====================== =========================================
+ecc_mq_*            out   as X_mq_*              agent 0 request port
+mrsp_*              in    as mrsp_*              maintenance response
+s7_rpt_valid        in    NUM_BANKS              error report of wtn_cmp
+s7_rpt_corr         in    NUM_BANKS*WAYS         correctable ways
+s7_rpt_unc          in    NUM_BANKS*WAYS         uncorrectable ways
+s7_rpt_sets         in    NUM_BANKS*SET_BITS     sets read
+def_rpt_valid       in    2                      default report of wtn_arb, both
+                                                 families in one cycle
+def_rpt_vrf         in    VRF_BITS               its VRF
+def_rpt_err         in    4                      error class per family
+check_fault_valid   in    1                      ``del_fault_valid`` of wtn_del
+check_fault_bank    in    BANK_BITS              ``del_fault_bank``
+check_fault_set     in    SET_BITS               ``del_fault_set``
+check_fault_ways    in    WAYS                   ``del_fault_ways``
+s3_valid            in    1                      write snoop in cycle 3
+s3_search           in    1                      the slot is a search
+s3_op               in    MOP_BITS               operation
+s3_mask             in    NUM_BANKS              request mask
+s3_set              in    SET_BITS               ``s3_written_set``
+s3_raw              in    WAYS                   ways written as given
+s3_family           in    1                      family (DEF_WRITE)
+s3_vrf              in    VRF_BITS               VRF (DEF_WRITE)
+clear_req           in    1                      from wtn_csr
+scrub_rate          in    32                     from wtn_csr
+fault_pop           in    1                      from wtn_csr
+init_done           out   1                      the init sweep has ended
+sweeping            out   1                      a sweep is running
+fault_valid         out   1                      fault queue head valid
+fault_bank          out   5                      head bank (NUM_BANKS and NUM_BANKS + 1
+                                                 for the default table)
+fault_way           out   8                      head way
+fault_set           out   16                     head set, or VRF for the default table
+fault_count         out   5                      fault queue entries
+fault_lost          out   16                     faults lost while full (saturating)
+fault_overflow      out   1                      a fault was lost (event)
+report_dropped      out   1                      a report was dropped (event)
+cnt_dropped         out   1                      counter event
+cnt_scrub_pass      out   1                      counter event
+cnt_repair          out   1                      counter event
+=================== ===== ====================== =========================================
+
+The write snoop drops known-poison entries that a write re-encodes. wtn_ecc
+starts the init sweep by itself after reset (INIT_ROW with initdef, then
+OVF_CLEAR). When it starts a clearing sweep it empties its repair queues and
+the known-poison list. The repair queues are wtn_ecc_queue instances, one per
+bank and one for the default table, and the fault queue and known-poison list
+are in wtn_ecc_fault.
 
 Repair takes the known-poison hits of its own read, which arrive with the
 response in cycle 7, and writes those ways back raw. A row whose only
@@ -498,7 +954,7 @@ repair of its row and start reporting again.
 A stuck bit that repair cannot see as stuck costs one repair per report. The
 row holds one place in its queue and the queues are served in turn, so the
 4,096-cycle bound of other rows holds, and the grant waits above already
-allow for a repair flood. We considered verifying each repair with a second
+allow for a repair flood. We considered checking each repair with a second
 read, but a third slot per repair breaks the 4,096-cycle bound (68 repairs of
 three slots, the scrub reads and one round of the others come to 291 slots, or
 4,656 cycles), and telling a stuck bit from a fresh flip by history would
@@ -514,7 +970,7 @@ the response and one last operation (WRITE_ROW, DEF_WRITE or NOP), and a scrub
 read is one READ_SETS marked last. Only the sweeps are long. The scrub timer
 ticks every ``scrub_rate`` cycles into an owed count that saturates at 15. In
 idle, wtn_ecc starts a repair when a queue has a row and either no scrub read
-is owed or the last transaction it started was a scrub read; otherwise it
+is owed or the last transaction it started was a scrub read. Otherwise it
 starts a scrub read when one is owed. So while both wait they take turns, and
 a catch-up after a long wait for the grant adds at most 15 scrub
 transactions, one operation each, beyond one per tick. In any window of W
@@ -533,7 +989,3 @@ turn (6), so no tick is lost at SCRUB_RATE of 256 or more. For example, at
 full size with a steady repair flood and both engines busy, a round of 136
 wtn_ecc transactions and 53 slots of the others takes about 4,900 cycles, in
 which 19 ticks come, and wtn_ecc's turn serves all of them.
-
-wtn_top gives per-class occupancy from the WRITE_ROW and INIT_ROW operations it
-issues, counts maintenance slots granted to wtn_ins and wtn_del
-(``cnt_maint_cmd``), and holds the flush and pending registers.

@@ -20,12 +20,13 @@ DR1       0.0.0.0/0 then ::/0 in VRF 5: a single default per VRF   high     one 
           refuses or overwrites one, and an IPv6 search returns             with its own SECDED check bits, decoded in    defaults), top_ecc
           the IPv4 next hop. An unprotected default returns a               the search path                               (default flips)
           wrong next hop after a bit flip.
-DR2       Flips in bank 5 sets 100 and 200. With one              high     per-bank repair queues of REPAIR_DEPTH rows   ecc, top_ecc
-          pending-repair entry per bank the second report is               without duplicates; drops counted; the
-          dropped and waits for the scrubber.                              4,096-cycle bound holds while a queue has
+DR2       Flips in bank 5 sets 100 and 200. With one              high     per-bank repair queues of REPAIR_DEPTH rows   ecc, top_ecc,
+          pending-repair entry per bank the second report is               without duplicates; drops counted; the        top_flood (with
+          dropped and waits for the scrubber.                              4,096-cycle bound holds while a queue has     commands)
                                                                            room
-DR3       A double-bit error in a hot row is re-reported by every  high     known-poison list: reports on listed slots    ecc
-          search; repair outranks commands, which then starve.              are ignored; write-slot clears a slot
+DR3       A double-bit error in a hot row is re-reported by every  high     known-poison list: reports on listed slots   ecc, top_ecc, sched,
+          search; repair outranks commands, which then starve.              are ignored; write-slot clears a slot        top_hard_churn_reduced
+                                                                                                                         (command bounds)
 DR4       Enable cleared during a long insert, a bank moved to     high     disable takes effect after the running        csr, top_mgmt
           another class, the old entries left in place.                     command; class writes only while disabled
                                                                             and idle; enable after a change clears the
@@ -35,31 +36,37 @@ DR5       A four-way class on two banks, an IPv4 class on one,     high     per-
                                                                                                                           top_fill_v6s,
                                                                                                                           top_fill_v6l,
                                                                                                                           top_fill_vrf
-DR6       An expansion failing on a late copy after a search      medium   superseded by R4: copies stay hidden behind   engines; top_corner
-          matched an early one; removing copies before the                 the pending register until all are placed     (expansion with the
-          overflow write makes the route vanish.                                                                         overflow store full)
+DR6       An expansion failing on a late copy after a search      medium   superseded by R4: copies stay hidden behind   engines (rollbacks),
+          matched an early one; removing copies before the                 the pending register until all are placed     engines_full (late
+          overflow write makes the route vanish.                                                                         copy fails), top_corner
+                                                                                                                         (expansion with the
+                                                                                                                         overflow store full),
+                                                                                                                         top_corner_reduced
+                                                                                                                         (searches during a
+                                                                                                                         late copy failure; not
+                                                                                                                         written at full size)
 DR7       Commands keep s_cmd full and the scrubber never gets a  medium   scrub ticks are owed and caught up, and the   ecc (scrub rate),
-          slot.                                                            agents take turns with a bounded wait; churn  top_flood_scrub, sched
-                                                                           is measured with the scrubber at its reset
-                                                                           rate
+          slot.                                                            agents take turns with a bounded wait; churn  top_flood_scrub, sched,
+                                                                           is measured with the scrubber at its reset    top_hard_churn_reduced
+                                                                           rate                                          (scrub pace)
 DR8       make pnr at two banks of 512 sets keeps the 128-entry    medium   the pnr size also reduces OVF_DEPTH to 16.    make synth-pnr,
-          overflow store, past 40,000 cells.                                At 118,064 cells it is still past 40,000, so  make synth-units-pnr,
+          overflow store, past 40,000 cells.                                At 118,897 cells it is still past 40,000, so  make synth-units-pnr,
                                                                             make pnr lays out each unit at the pnr size   make pnr (units),
                                                                             from the one config and SDC, and the whole    make gatesim
                                                                             netlist is simulated at gate level
 R1        VRF 7's default row shares check bits between families.  high     separate check bits and RAMs per family, so   top_ecc (default
-          An IPv6 flip is never repaired, a second flip makes the           a write of one family never touches the       flips)
-          row uncorrectable, and rewriting the IPv4 half hides              other; default entries are repaired,
-          the IPv6 corruption under fresh check bits.                       scrubbed and reported like bank rows
-R2        After disable and a class change, searches accepted      high     searches accepted while disabled return a     top_mgmt
-          while disabled hit old entries under the new layout.              miss and read no bank; STATUS.idle waits for
-                                                                            searches in the pipeline
+          An IPv6 flip is never repaired, a second flip makes the           a write of one family never touches the       flips, an IPv4 write
+          row uncorrectable, and rewriting the IPv4 half hides              other; default entries are repaired,          beside a bad IPv6
+          the IPv6 corruption under fresh check bits.                       scrubbed and reported like bank rows          entry)
+R2        After disable and a class change, searches accepted      high     searches accepted while disabled return a    top_mgmt, csr (idle
+          while disabled hit old entries under the new layout.              miss and read no bank; STATUS.idle waits for with searches in the
+                                                                            searches in the pipeline                     pipeline)
 R3        A full known-poison list lets one hot uncorrectable row  high     list depth 16; while it or the fault queue    ecc
           take every forced slot and block write-slot too.                  is full, reports with only uncorrectable
                                                                             errors are ignored
-R4        A /14 needing two copies is refused FULL at 0% class     high     pending register hides the copies until all   engines
-          occupancy because the overflow store is full and the              are placed; a failed insert removes them
-          plan reserved an overflow entry first.                            unseen; no reservation
+R4        A /14 needing two copies is refused FULL at 0% class     high     pending register hides the copies until all  engines, top_corner
+          occupancy because the overflow store is full and the              are placed; a failed insert removes them     (expansion with the
+          plan reserved an overflow entry first.                            unseen; no reservation                       overflow store full)
 R5        Twelve rotations for sixteen banks: banks 0 and 12      high     superseded by R13: every bank has its own     key (distinct
           share a hash, and a class on them fills near 50%.                GF(2) matrix of the fold, 16 distinct         functions)
                                                                            functions
@@ -81,7 +88,7 @@ R9        A 256-copy route whose last copy fails after every       medium   boun
 R10       An uncorrectable way with its valid bit clear could be   low      a position with an uncorrectable way is       engines (error_rows),
           taken as free, so an insert would re-encode a poisoned            neither free nor a victim                     top_walk_ecc
           slot.
-R11       The enable of a search was read at issue and again in   low      specification: the enable is taken when the   top_mgmt
+R11       The enable of a search was read at issue and again in   low      specification: the enable is taken when the   top_mgmt, csr
           cycle 3, and the disable rules of the two documents               search is accepted (the RTL already forced
           disagreed.                                                        the miss on either); STATUS.enabled drops at
                                                                             once, the running command completes
@@ -117,9 +124,9 @@ R20       A stuck bit in a row that searches hit is reported by   medium   none 
           figures. A verify read per repair would break the                commands keep their stated bounds; the
           4,096-cycle bound.                                               behaviour is stated in the specification
 R21       tb_top_smoke on the pnr-size netlist in Verilator with  medium   none in the RTL: gate_smoke runs the netlist  make gatesim
-          the platform's cell models returns tag 0003 where 0000           with Liberty-function cells, gate_rtl runs    (gate_rtl,
-          is expected, at the right latency, while the RTL                 the RTL as synthesis reads it, and            gate_smoke,
-          passes. Verilator runs the UDP flops as blocking                 gate_reset stays on the platform's models in  gate_reset)
+          the platform's cell models returns tag 0003 where 0000           with Liberty-function cells, gate_rtl runs    (gate-rtl,
+          is expected, at the right latency, while the RTL                 the RTL as synthesis reads it, and            gate-smoke,
+          passes. Verilator runs the UDP flops as blocking                 gate_reset stays on the platform's models in  gate-reset)
           updates, so a flop fed straight from another flop takes          Icarus
           the new value on the same edge.
 R22       make pnr on wtn_bank with every port timed from the     medium   each port's delays are taken from the clock   make pnr (wtn_bank,

@@ -194,17 +194,77 @@ Equivalence
 ~~~~~~~~~~~
 
 ``make gate-equiv`` (``scripts/gate_equiv.sh``, outside ``make gatesim``)
-checks the netlist against the RTL as synthesis reads it with ``yosys-abc
-dsec``. Both sides are mapped to AIGER with every flop starting at zero and
-each macro instance turned into ports named after it. Synthesis recodes state
-machines (``en_state_reg`` of wtn_csr becomes four one-hot bits), so the two
-sides differ from the all-zero state. Random simulation of the miter showed
-different AXI4-Lite readies, which decode ``en_state_reg``, in the first
-cycle. The
-script therefore proves both sides inside a wrapper that holds rst_n low in
-the first cycle. The equivalence has not been proved. The run before the
-wrapper was stopped after 40 minutes in dsec's fraiging, and the run with the
-wrapper has not been made.
+checks the netlist of ``make synth-pnr`` against the RTL as synthesis reads
+it. Yosys flattens both sides to plain gates and flops, and each fakeram7
+instance becomes ports named after it, so the macro pins are cut points that
+both sides share. Synthesis recodes state machines (``en_state_reg`` of
+wtn_csr becomes four one-hot bits), so the two sides differ from the all-zero
+state. Both sides are therefore put inside a wrapper that holds rst_n low in
+the first cycle, and the proof starts from the state after that cycle, which
+Yosys simulates on each side. Registers without a reset start at zero.
+
+Proving the two flat designs as they are does not finish, because dsec must
+first find out by itself which of the 19,964 flops of the netlist stands for
+which register of the RTL. Synthesis names every flop after the register it
+holds (``u_csr.irq_reg$_SDFF_PN0_``, say), so the script pairs the flops by
+name instead. A register pairs only where both sides hold the same bits of
+it, because a recoded state register keeps its name. Each pair becomes a cut
+point, whose output is one input shared by both sides and whose input is an
+output to compare. The flops left over stay sequential. They are the recoded
+state machines, registers that synthesis merged or renamed, and the
+wrapper's own flop. If every compared output agrees in every cycle, each pair
+holds the same value on both sides in the next cycle too, so a wrong pairing
+can make the proof fail but never pass.
+
+``yosys-abc`` builds one miter of the two sides, pairing inputs and outputs
+by name, and ``dprove`` proves it in slices of 200 outputs, each with its
+own sequential cone, two slices at a time. What dprove leaves undecided goes
+to ``iprove``, which treats the flops still left as free inputs, so a pass
+there holds in every state. A slice passes only when one of the two reports
+it proved. A slice that is undecided, not equivalent or past its time limit
+fails the run.
+
+Two things went wrong before this form. The netlist carries
+``keep_hierarchy`` on wtn_top, so ``flatten`` left it as a cell of the
+wrapper and Yosys stopped before writing the AIG. Once the attribute was
+cleared, dsec on the two whole designs, with reset held in the first cycle,
+ran out its 30 minutes in fraiging (11 CPU minutes, 345 MB), as the earlier
+run without the wrapper had done after 40 minutes. With the flops paired,
+dsec on the whole miter was stopped after 17 minutes, still fraiging, and the
+first slices then showed what the wrapper alone had missed. A register without a
+reset (``addr_reg`` of wtn_del, say) loads in the reset cycle when its
+sequencer reads idle. The RTL's state register is zero there, which is its
+idle code, while the one-hot register of the netlist is zero, which is no
+state at all, so the two sides loaded different values. Starting from the
+simulated state after the reset cycle removes that difference. It is an
+artefact of the zero start and not a difference in the design.
+
+The netlist comes out of the flow as one flat module. ``syn/config.mk`` asks
+for hierarchical synthesis, but no unit is kept, so the proof is sliced by
+output rather than split by module.
+
+The equivalence has not been proved in full. On the netlist of this release,
+19,808 of its 19,964 flops paired with the RTL, and the miter has 21,797
+outputs and 286 flops. In slices of 1,000 outputs every slice was proved
+except the two of outputs 5,000 to 6,999, each in 1 to 146 seconds at up to
+209 MB, and those two ran out their limit of 1,500 seconds at 120 MB. They
+hold the stage 6 and 7 registers of wtn_cmp (the slot compare, the SECDED
+check and corrected data, and the longest match of each bank). Smaller
+slices do far better there, because each SAT call sees a smaller cone. In
+slices of 200 outputs, 5,000 to 5,599 and 6,200 to 6,999 were proved in 1 to
+4 seconds each. In slices of 50, 5,600 to 5,649, 5,700 to 5,749 and 5,850 to
+5,999 were proved in 2 to 100 seconds. The 350 outputs left (5,650 to 5,699,
+5,750 to 5,849 and 6,000 to 6,199) are corrected data and error flags in
+``s6_data_reg`` and ``s6_err_reg``. Each of their slices ran out its limit of
+150 or 200 seconds with no difference found. The
+script now takes slices of 200 outputs by default (EQUIV_SLICE).
+
+These figures come from the steps of ``make gate-equiv`` run one at a time
+on the same netlist (the first 2,000 outputs went in one slice). The whole
+target has not been run from start to end, because its first step was
+crawling on the loaded machine. Flattening took about 6 minutes and 1.3 GB
+for the RTL and 7 minutes and 2.3 GB for the netlist, and cutting the pairs
+under a minute and 1.3 GB for each side.
 
 Results
 -------
@@ -212,70 +272,70 @@ Results
 ================================================ ============================================ ==========================
 Figure                                           Measured                                     Make target
 ================================================ ============================================ ==========================
-pnr size, whole, before placement                118,064 cells, 30,591.6 um2, 24 macros,      ``make synth-pnr``
-                                                 worst setup slack +1,652.8 ps at WC, TNS 0
+pnr size, whole, before placement                118,897 cells, 30,647.7 um2, 24 macros,      ``make synth-pnr``
+                                                 worst setup slack +1,544.9 ps at WC, TNS 0
 gate_rtl                                         passes, 3,135 searches, 2,321 hits,          ``make gatesim``
                                                  799 misses, 0 errors
 gate_smoke on the netlist above                  passes, 3,135 searches, 2,321 hits,          ``make gatesim``
-                                                 799 misses, 0 errors, 30 minutes to build
-                                                 and run at 2.7 GB
+                                                 799 misses, 0 errors, 212 s to build the
+                                                 model and run
 gate_reset on that netlist                       passes, s_search_ready rises 516 cycles      ``make gatesim``
                                                  after reset (init sweep of 512 sets)
-netlist against RTL                              not proved                                   ``make gate-equiv``
+netlist against RTL                              not proved in full, 21,447 of 21,797 miter   ``make gate-equiv``
+                                                 outputs proved, 350 outputs of wtn_cmp
+                                                 stage 6 undecided
 ================================================ ============================================ ==========================
 
-gate_rtl and gate_smoke also passed, with the same counts, on the RTL before
-the ``cur_def_reg`` reset went in and on its netlist (118,750 cells).
+The netlist of the first four rows is that of this release's RTL. The
+equivalence figures were taken on the netlist of the RTL before the last
+change to wtn_csr (a write of DEF_ADDR or DEF_DATA refused while a default
+access is busy, 118,064 cells), whose wtn_cmp is the same. gate_rtl,
+gate_smoke and gate_reset passed on that netlist too, with the same counts.
 
-The whole-design figures above were taken by ``scripts/synth.sh`` of
-``make synth-pnr`` with its free-memory wait lowered from 12 GB to 2 GB,
-because the shared machine never had 12 GB free during the run.
+Unit layouts
+------------
 
-The unit layouts below were run by ``make pnr`` in its per-unit steps
-(``make pnr PNR_JOBS=3 PNR_CORES=3`` with PNR_UNITS set to the seven smaller
-units, ``make pnr-unit-<unit>`` for units started apart, and the same flow
-command for the five large units), and their figures were printed by
-``scripts/pnr_report.py``. The shared machine stood at a load of 25 to 48 on
-eight cores for most of the runs, so the router's pin access alone took up
-to 33 minutes a unit and the detailed router ran far slower than on a quiet
-machine. Where a run was stopped, the next one started again from the last
-finished step of the flow, and the minutes below are those of the steps of
-the finished run.
+The units were laid out by ``make pnr`` and its per-unit target, and their
+figures were printed by ``scripts/pnr_report.py``. ``make pnr PNR_JOBS=3
+PNR_CORES=2`` started wtn_key, wtn_ovf and wtn_ins, the largest, and a second
+``make pnr`` took the six smaller units one at a time. To fit the machine's
+memory, wtn_arb, wtn_del, wtn_ecc, wtn_cmp and wtn_csr (after its last RTL
+change) were then run by ``make pnr-unit-<unit>`` as room came free. Up to
+seven layouts shared the eight cores with simulations and CI runs at a load
+of 9 to 48, so the minutes below are far longer than on a quiet machine.
 
-============== ======== ====== ===== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
-Unit           Area um2 Util % Cells Macros Setup WC Hold WC Setup BC Hold BC Nets   Unrouted DRC   Minutes Peak MB
-============== ======== ====== ===== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
-wtn_sched      21.4     43.1   186   0      +1,498.1 +91.6   +1,706.9 +52.6   199    0        0     3.4     934
-wtn_bank       6,559.4  40.5   1,853 4      +2,269.0 +34.8   +2,371.3 +13.3   2,716  0        0     75.8    4,337
-wtn_cmd        584.0    43.2   4,154 0      +1,655.8 +62.9   +1,775.4 +47.5   4,402  0        0     58.0    3,459
-wtn_slot_pipe  1,511.6  48.2   7,426 0      +2,002.8 +35.0   +2,236.0 +24.2   8,430  0        0     101.5   3,919
-wtn_ecc        1,237.2  42.4   9,461 0      +1,295.9 +77.8   +1,951.2 +48.4   10,162 0        0     103.2   4,137
-wtn_csr        1,036.7  41.4   8,188 0      +1,537.2 +76.7   +1,726.8 +36.9   8,584  0        0     167.1   3,380
-============== ======== ====== ===== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
+Unit           Area um2 Util % Cells  Macros Setup WC Hold WC Setup BC Hold BC Nets   Unrouted DRC   Minutes Peak MB
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
+wtn_sched      21.4     43.1   186    0      +1,498.1 +91.6   +1,706.9 +52.6   199    0        0     3.5     1,048
+wtn_bank       6,559.4  40.5   1,853  4      +2,269.0 +34.8   +2,371.3 +13.3   2,716  0        0     41.1    4,107
+wtn_cmd        584.0    43.2   4,154  0      +1,655.8 +62.9   +1,775.4 +47.5   4,402  0        0     30.8    3,282
+wtn_arb        2,316.0  41.0   5,810  16     +1,544.0 +37.5   +1,796.2 +13.8   6,333  0        0     59.5    6,158
+wtn_slot_pipe  1,511.6  48.2   7,426  0      +2,002.8 +35.0   +2,236.0 +24.2   8,430  0        0     53.2    3,290
+wtn_ecc        1,260.5  42.6   9,675  0      +1,340.2 +79.1   +1,975.0 +48.5   10,374 0        0     45.4    3,474
+wtn_csr        1,030.9  41.6   8,185  0      +1,485.8 +57.7   +1,753.0 +42.4   8,580  0        0     53.0    3,085
+wtn_del        1,394.1  45.0   10,077 0      +1,404.9 +70.6   +1,973.0 +34.6   11,266 0        0     79.3    4,577
+wtn_key        1,492.8  41.0   11,841 0      +1,002.6 +37.3   +1,794.7 +27.3   12,138 0        0     189.5   4,238
+wtn_cmp        2,164.1  43.5   15,121 0      +1,254.4 +36.7   +1,945.0 +33.8   16,306 0        0     65.6    5,435
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
 
 Slack is in ps. The minutes are the wall time of the flow's steps and the
-peak is the largest memory of any step. These six units pass. The other six
-have no routed figure yet. Each of them that got that far passed the
-clock-tree step with no setup or hold repair, and the table below gives their
-figures after global routing, from the flow's own reports (worst setup at WC
-and worst hold at BC). The runs of wtn_ovf and wtn_ins were stopped in
-detailed routing, first when the machine ran short of memory and then to
-leave it to the CI run; they used the SDC of this release with the clock
-period still written as a variable, which changes no constraint of the
-layout.
+peak is the largest memory of any step. These ten units pass. None of them
+needed hold repair in the clock-tree step.
+
+The other two have no routed figure. wtn_ovf and wtn_ins were each laid out
+twice, and both attempts of each stopped in detailed routing. Their figures
+after global routing, the worst setup and hold slack of the flow's own
+global-route report, are their best.
 
 ============== ====== ======== ======= =========================================================
-Unit           Cells  Setup WC Hold BC Where the run stood
+Unit           Cells  Setup    Hold    Where the run stood
 ============== ====== ======== ======= =========================================================
-wtn_arb        -      -        -       detailed routing, still running when these notes were
-                                       written
-wtn_ovf        20,463 +1,479.7 +20.8   detailed routing, stopped twice in its first pass (6.1 GB
-                                       at its half, rising); a third run was in its first pass
-                                       when these notes were written
-wtn_ins        30,015 +1,226.8 +38.6   detailed routing, stopped in pin access
-wtn_cmp        -      -        -       stopped in placement, no figure
-wtn_key        -      -        -       stopped in global placement, no figure
-wtn_del        -      -        -       not started
+wtn_ovf        20,463 +1,479.7 +20.8   detailed routing, first pass 60% done with 3,654
+                                       violations after 50 minutes, at 5.5 GB, stopped because
+                                       the machine ran out of memory
+wtn_ins        30,015 +1,226.8 +38.6   detailed routing, stopped in pin access to leave room
+                                       for the smaller units
 ============== ====== ======== ======= =========================================================
 
 The cell counts of wtn_ovf and wtn_ins are those after the flow's synthesis.

@@ -162,7 +162,10 @@ top_corner   Expansion onto more-specific routes and its deletion, one prefix
              every status code and every kind of malformed packet, DISABLED,
              READ_SLOT and WRITE_SLOT against the backdoor, every overflow
              entry against the model, the overflow store filled to FULL, and
-             FLUSH_VRF under search load.
+             FLUSH_VRF under search load. At the reduced size, a two-copy
+             /4 whose second copy finds its row full with the overflow store
+             full must complete FULL while 300 searches of the first copy's
+             block see no /4 hit and its row ends unchanged.
 top_ecc      Use case 4. Single-bit flips in slots holding IPv4 and IPv6
              routes, alone and several at once across banks, and in both
              default tables, each repaired within 4,096 cycles with the flag
@@ -170,14 +173,18 @@ top_ecc      Use case 4. Single-bit flips in slots holding IPv4 and IPv6
              with commands running, one FAULT_HEAD entry with bank, set and
              way, the poison kept through repair and cleared by WRITE_SLOT.
              A double-bit flip in a default entry, which then counts as
-             absent.
+             absent, and a write of the other family's default of that VRF,
+             which must leave the bad entry flagged and listed.
 top_mgmt     Use case 5. Register reset values, DECERR and SLVERR rules, the
              enable check (overlap, bank of a disabled class), density_warn,
              class writes refused while enabled, counters against the
              testbench's own counts, CLASS_OCC against a backdoor count of
              valid slots, the default-table window, disable during a long
              insert, searches while disabled, re-enable keeping the table and
-             a layout change clearing it.
+             a layout change clearing it, a read beside a SCRUB_RATE write at
+             every offset of the access timing, SEARCHES beside CNT_CLEAR at
+             full search load, and CTRL.enable set again while a long insert
+             still runs.
 top_flood    Single-bit flips injected without pause across many rows of every
              bank and both default tables while inserts, deletes and modifies
              (walks included, on a cluster of routes sharing few rows) run
@@ -216,15 +223,30 @@ top_hard     Hard faults. ``top_hard_disabled`` flips and sticks bits in both
              scrubber must keep its pass time (reduced size), and the run
              ends with a flush of a VRF with stuck slots of its own. CI runs
              the three at the reduced size and the first two at full size,
-             and ``make regress`` runs the full-size churn of 400 operations
-             (``top_hard_churn``). The churn's cycle watchdog follows the
-             commands. At every last beat and every completion it is set to
-             the stated bounds of the commands still open, added one after
-             another, plus 20,000 cycles for the testbench's own steps, so a
-             run that stops making progress fails within that time, however
-             long the run. The harness's own wait for its oldest open
-             command (400,000 cycles by default) is raised to the same sum,
-             because the closing flush under load outlasts it.
+             and ``make regress`` runs the full-size churn of 100 operations
+             (``top_hard_churn``). At full size the closing flush is most of
+             the run while a stuck default entry stays in error. Nearly every
+             search of its VRF reports it, so repair takes most of the
+             maintenance cycles and the flush waits behind it. On seed 1 the
+             flush took 1,137,058 cycles (bound 20,188,608) after 33,529 cycles
+             of churn, and 960 s of simulation on a loaded machine, so the test
+             has its own run limit of 3,600 s (``top_hard_churn_TIMEOUT``). The
+             400 operations run before took 694,000 cycles ahead of the flush.
+             On seed 2 repair is busy from the start, as in the worst case of
+             the flush bound, and the run does not end within that limit (see
+             ``doc/known_issues.rst``). The churn's cycle watchdog follows the
+             commands. At every last beat and every completion it is set to the
+             stated bounds of the commands still open, added one after another,
+             plus 20,000 cycles for the testbench's own steps, so a run that
+             stops making progress fails within that time, however long the
+             run. The harness's own wait for its oldest open command (400,000
+             cycles by default) is raised to the same sum, because the closing
+             flush under load outlasts it. The flush's whole bound is longer
+             than any wall-clock limit, so a sweep that stops in a set is
+             caught first by the flush checker, which bounds each set at 80,376
+             cycles (17 transactions of 4,728). The test writes its progress
+             out at once, every 50 operations and every 100,000 cycles of an
+             open flush.
 top_reset    Reset with searches, commands and stalled outputs in flight, and
              in the middle of a command packet. Every ready and valid output
              low during reset, no stale result or completion, an s_axil read
@@ -268,7 +290,14 @@ resets and a flood of repair transactions, and checks every grant wait against
 the bound it computes from the turn rule. ``ecc`` covers both default entries
 of a VRF found by one read, a default queue with one free place, and the scrub
 rate under a continuous repair load, below and above the rate at which a repair
-and a scrub read fit in one tick.
+and a scrub read fit in one tick. ``csr`` checks every register rule of the
+interface specification, including each meeting of requests on one register
+in the same cycle (a read beside a write at every offset of the access timing,
+FAULT_POP beside a read and a new fault, CNT_CLEAR beside every counter's
+increment, a write-1-to-clear beside a new event, CTRL.enable set again while
+busy, DEF_ADDR and DEF_DATA refused while a default access is busy).
+``csr_fault`` runs the fault queue against a queue model for 200,000 random
+cycles, with pops, pushes of the head's slot and pushes into a full queue.
 
 Proofs
 ------
@@ -282,7 +311,7 @@ copy of the RTL with one line broken.
 
 CI runs every proof in ``dv/formal/<group>/``: walk_visible, key_sets,
 arb_longest, sched_wait, engine_bound_ins, engine_bound_ins_progress,
-engine_bound_del, slot_occ, slot_leak and cmd_order, about 10 CPU minutes in
+engine_bound_del, slot_occ, slot_leak and cmd_order, about 8 CPU minutes in
 all. The runs in ``dv/formal/<group>/long/`` are left to ``make formal-long``
 to keep CI within its time: engine_bound_ins_limits (about 6.5 CPU minutes),
 engine_bound_ins_copies, the cover runs of both engines, engine_bound_del4
@@ -406,9 +435,9 @@ A row leaves the table only if it does not build or its line is gone, and a
 later draw only adds rows. When another change moves a line, its row follows
 the line. A row is matched to its line with ``git blame``: the line now at the
 row's number must be the very line that was drawn, unchanged since, and not
-just another line with the same text. A row whose test does not catch it gets a new test case, or a
-SymbiYosys equivalence proof in ``mutants/equivalent.tsv``, or one of at most
-two waivers in ``mutants/waivers.tsv``.
+just another line with the same text. A row whose test does not catch it gets
+a new test case, or an equivalence proof by eqy in ``mutants/equivalent.tsv``,
+or one of at most two waivers in ``mutants/waivers.tsv``.
 
 The runner takes its rows from ``MUTANT_IDS`` when it is set (``all`` for
 every row), else from ``mutants/ci_rows.txt``, else every row of the units in
@@ -426,57 +455,83 @@ Outcome      Rows
 caught       m01 to m08, m10 to m16, m19 to m53 except m50 below, m56 to m64
 new test     m50 (``engines``, a two-way IPv6 insert where each candidate pair
              has one poisoned way)
-equivalent   m17, m54, m55, with the reasons and miter options in
+equivalent   m17, m54, m55, with the reasons and wrapper options in
              ``mutants/equivalent.tsv``
 waived       m09, m18 (``mutants/waivers.tsv``)
 ============ ==================================================================
 
-The table gives each row's outcome as last run. The last run on the current
-lines covered 44 rows: the 30 rows of CI, m07, m11, m13, m17, m18, m19, m41,
-m43, m44, m46, m52, m54, m59 and m63. Each came out as in the table. m03, m61
-and m62 gave no result, because their builds of the shared top-level testbench
-passed the 2,400-second build time-out on a loaded machine (for m03 the
-unchanged full-size build did too), and m64 was stopped before its build ended.
-These four and m09, m12, m15, m20 to m22, m25, m28, m29, m31, m33, m34, m38,
-m42, m49 and m51 were last run before the latest changes to the RTL, and are
-still to be run on the current lines with ``make mutants MUTANT_IDS=all`` and a
-larger ``BUILD_TIMEOUT``.
+The table gives each row's outcome in the last run of every row on the
+current lines, ``make mutants MUTANT_IDS=all`` with two rows at a time
+(``MUTANT_JOBS=2``) and a build time-out of 7,200 s (``BUILD_TIMEOUT=7200``).
+Every test first passed on the unchanged design, and the 64 rows gave 59
+caught, 3 proved equivalent and 2 waived, with no error and no time-out. The
+runner counted 71.3 CPU minutes with the baselines, and ``make mutants`` took
+76 minutes of wall time and 71.3 CPU minutes of user and system time. The
+8-core machine ran layouts and other builds beside it, at a load average of
+18 to 39. The compiler cache already held most of the test builds, so the
+top-level rows that had passed the 2,400 s build time-out before took at most
+4 CPU minutes each here, and the longest row (m62) took 499 s of wall time.
+The last change to wtn_csr then moved the lines of m17, m24 and m27 down by
+one. Their rows followed the lines, and they were run again with the same
+outcomes (``make mutants MUTANT_IDS=m17,m24,m27``).
 
 Two rows of the second draw first named a test that cannot see them. The
 four-way compare of m38 is only built with four ways, so m38 names
 ``cmp_full``. m61 makes idle slots answer as maintenance responses.
 ``top_smoke_reduced`` sends no commands and injects no errors, so the early
 answers the scrubber takes change nothing it checks, and m61 names
-``top_lookup_reduced``. The proofs for m54 and m55 run on the macro build of
-the default table at 256 words (four macros). For m54 the miter compares read
-data only in the cycle after a read, because the wrapper defines it only then
-and wtn_arb samples it there.
+``top_lookup_reduced``.
+
+``scripts/mutant_equiv.py`` proves a surviving row equivalent with eqy. The
+gold side is the unit from ``rtl/`` and the gate side the mutated copy, each in
+the same small wrapper at the reduced configuration. The wrapper holds
+``rst_n`` low in the first cycle. Only its ports are matched, so the whole unit
+is one partition, and eqy's sby strategy proves it unbounded (abc ``&scorr``
+and ``scorr`` pair the registers of the two sides, then ``pdr``). Both sides start with every register and RAM word at zero. We
+turned off eqy's three-valued reading of the gold side (``xprop off``), because
+with free start values pdr had not finished m55 after nine CPU minutes. The
+proofs for m54 and m55 run on the macro build of the default table at 256
+words (four macros). For m54 the wrapper passes read data on only in the cycle
+after a read and drives zero in every other cycle, because the RAM wrapper
+defines it only then and wtn_arb samples it there. For m55 the zero start
+covers a read of a word before its first write, which the init sweep rules
+out. For m17 every input is free after the reset. An undecided, failed or
+timed-out proof (30 minutes) leaves the row survived. Each setup was run once
+against a copy with a second change that is not equivalent (m17 with
+clear_pending_reg also reset to one, m54 with the macro enable taking ``||``,
+m54 without its read window, and m55 with the m54 change added), and eqy found
+a difference every time.
 
 A row's cost is nearly all the build of its test, because every row builds its
 own copy, and the first rows of a test build it without help from the compiler
 cache. A unit row took 0.1 to 4 CPU minutes (the ``ecc`` test's own run is
 long), an engines row 1.5 to 3, a ``top_smoke_reduced`` row 1 to 1.5, and a
-proof adds about 0.5. A row on the shared top-level builds costs far more,
-because the testbench classes are compiled again for every copy, and on a
-loaded machine those builds can pass the 2,400 s build time-out
-(``BUILD_TIMEOUT``), which counts as an error and never as a catch.
+proof through eqy adds 0.3 to 0.6 CPU minutes. The run of every row above
+still used the SymbiYosys miter that eqy replaced, and m17, m54 and m55 were
+then proved again through eqy (``make mutants MUTANT_IDS=m17,m54,m55``). A row on the shared top-level
+builds costs far more, because the testbench classes are compiled again for
+every copy, and on a loaded machine those builds can pass the 2,400 s build
+time-out (``BUILD_TIMEOUT``), which counts as an error and never as a catch.
 
 CI runs the 30 rows of ``mutants/ci_rows.txt``. Every unit file of more than
 100 lines has at least one of them, 15 are control rows, and all are on unit
 tests and ``top_smoke_reduced``. Six units are driven only by the ``engines``
 test (the insert and delete engines, the walk, the pick, the class choice and
-the sequencer), so six of the rows are engines rows, a third of the cost.
-``make mutants``, run as ``.ci/run`` runs it (``CI=true``, baselines taken from
-a pass of the same tests) with an empty compiler cache and two rows at a time
-on a machine loaded about four times over, took 41.0 CPU minutes and 65 minutes
-of wall time for these 30 rows (m32 counted from a second run, because the
-compiler of its first build was stopped for lack of memory). The 16 rows CI ran
-before took 14.4 CPU minutes of that, against 9.7 on a quiet 8-core machine, so
-the 30 rows should take about 28 CPU minutes there. In the last ``.ci/run``,
-with four rows at a time and the test builds split as they are now, the 30
-rows took 32.9 CPU minutes of a run of 116.5, on a machine that also ran two
-layouts and a full-size simulation. The run is above its limit of 100 CPU
-minutes, and no run on a quiet machine has been made since.
+the sequencer), so six of the rows are engines rows. Where a unit has several
+caught rows on such tests, CI takes the one that rebuilt and ran in the least
+CPU time, which put m11, m33, m41 and m43 in place of m14, m32, m40 and m45.
+In CI the copies are built as ``make test COVERAGE=1`` built the tests
+(``MUTANT_COVERAGE=1``), and the runner lets one build of each test finish
+before the other rows of that test start. A copy then compiles again only the
+few C++ files that its row changes and takes the rest from the compiler cache
+of the test run. A row that changes more of the generated code costs more, so
+m20 and m32 took about 115 CPU seconds each against 23 to 49 for the other
+engines rows. The 36 rows of the units with a choice were first run this way
+with ``MUTANT_IDS``, one at a time, and each was caught or proved equivalent
+(m54, m55). In a ``.ci/run`` on a clean clone with an empty compiler cache,
+four rows at a time on an 8-core machine at a load average of about 5, the 30
+rows took 9.7 CPU minutes with the baselines and 2.4 minutes of wall time, and
+gave 29 caught and 1 proved equivalent (m55).
 The rows on ``top_lookup_reduced``, ``top_ecc_reduced``, ``top_mgmt``,
 ``cmp_full`` and ``engines_full`` and the other engines rows run with ``make
 mutants MUTANT_IDS=all``.
@@ -617,7 +672,7 @@ are listed but not required.
 * a cover point was never hit, or an illegal bin was hit;
 * an exclusion matches no point, or an excluded line or branch was reached;
 * a test of the run left no data file. A failing test listed in
-  ``dv/known_issues.txt`` is named in the report and left out of the figures,
+  ``doc/known_issues.rst`` is named in the report and left out of the figures,
   because Verilator writes no data after ``$fatal``.
 
 Every exclusion is one line of ``dv/coverage/exclusions.txt`` with the file,

@@ -10,9 +10,10 @@ slots in parallel and picks the longest matching length, so it takes the same
 single pipeline cycles, at most one in 16 while searches saturate the port.
 
 The RTL, its testbench and its documents carry version 1.0 (register VERSION
-reads 1.0), but the release is not signed off: the whole design is
+reads 1.0), but the release is not signed off. The whole design is
 synthesized and timed at full size and the gate-level check passes, while
-`make pnr` has not yet routed every unit (see the known issues).
+`make pnr` has routed ten of the twelve units: wtn_ovf and wtn_ins stopped
+in detailed routing in both of their attempts (see the known issues).
 
 ```
  s_search ──► wtn_sched ──► wtn_key ──► wtn_bank x16 ──► wtn_cmp ──► wtn_arb ──► FIFO ──► m_result
@@ -103,7 +104,8 @@ and CPU time. What CI leaves out, for time:
 - seeds: every test runs on seed 1. `make regress` also runs top_lookup,
   top_churn, top_corner, top_ecc, top_flood, top_flood_defaults,
   top_flood_scrub and top_hard_churn on seeds 2 and 3 (`<test>_seed2`,
-  `<test>_seed3`).
+  `<test>_seed3`). All sixteen of these runs have passed except
+  top_hard_churn_seed2 (see the known issues).
 - mutants: CI runs 30 of the 64 rows (`mutants/ci_rows.txt`), at least one in
   every unit of more than 100 lines and half of them control rows; the rows on
   the other top-level tests, the full-size unit runs and the other engines rows
@@ -113,26 +115,26 @@ and CPU time. What CI leaves out, for time:
 
 The tools it expects on the path are Verilator 5.052 with verilator_coverage,
 slang, Icarus Verilog 13, Yosys with read_slang, SymbiYosys with yices,
-bitwuzla and abc, and the OpenROAD flow scripts for the synthesis and layout
-targets.
+bitwuzla and abc, eqy for the mutant equivalence proofs, and the OpenROAD flow
+scripts for the synthesis and layout targets.
 
 The files are laid out as follows: `rtl/` holds the design (`rtl/wtn.f` lists
 it, `rtl/wtn_defs.vh` holds every shared width, opcode and offset), `dv/` the
 testbenches, bound checkers, fakeram simulation models, proofs and coverage
 exclusions, `doc/` the specification (`interface.rst`, with an integration
 section), the microarchitecture (`design.rst`), the review table
-(`design_review.rst`), the test plan (`verification.rst`) and the sign-off
+(`design_review.rst`), the known issues (`known_issues.rst`), the test plan (`verification.rst`) and the sign-off
 notes (`signoff.rst`), `syn/` the flow configuration and SDC, and `sw/` the
 register header. Every build product goes under `build/` (or `BUILD_DIR`).
 
 ## Measured results
 
 Every figure below was measured on seed 1 by the make target and test named
-in the last column. The figures of `make regress` were measured again on this
-release's RTL and came out as before. Those of `make churn`, `make fill` and
-`make flood` were taken before this release changed the flush sweep, repair
-of listed slots and searches while disabled, and have not been measured again
-(see the known issues).
+in the last column. `make churn`, `make fill`, `make flood` and `make regress`
+ran on this release's RTL before its last change, which refuses DEF_ADDR and
+DEF_DATA writes while a default-table access is busy. Every test of `make
+test` and the tests that use the default-table window (csr, top_mgmt,
+top_flood_defaults on its three seeds) ran again after it.
 
 | Figure | Requirement | Measured | Target, test |
 | --- | --- | --- | --- |
@@ -153,14 +155,15 @@ of listed slots and searches while disabled, and have not been measured again
 | Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 4,268 (one copy), DELETE 9,740 (four copies), MODIFY 4,139 | `make regress`, top_flood |
 | FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,483 cycles over 119 rows idle, 134,668 loaded, every stuck way in the fault queue; reduced: 208 idle, 654 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
 | Commands with stuck bits in route rows, defaults and the scrubber under saturating searches | within their stated bounds | 3,000 operations, longest INSERT 3,372, DELETE 1,565, MODIFY 1,564 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 6,938 against 13,728 | `make regress`, top_hard_churn_reduced |
+| Closing FLUSH_VRF of the full-size hard-fault churn, 100 operations with stuck bits in routes and defaults under saturating searches | 4,728 (4,101 + n) + 48 cycles, every command within its bound | 1,137,058 of 20,188,608 cycles; longest INSERT 1,404, DELETE 1,741, MODIFY 1,132 cycles; at least 15 searches in all 1,170,817 16-cycle windows; 1,098,267 results checked | `make regress`, top_hard_churn |
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,968 flips and 11,427 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,085 cycles after the rate was written, bound 1,046,272 to 1,052,176 | `make flood`, top_flood_scrub_long |
 | RTL line and branch coverage | at least 90% each | 99.4% of lines (2,317 of 2,330) and 99.2% of branches (871 of 878), merged over the 47 runs of `make test` at both configurations, 9 exclusions with their reasons in `dv/coverage/exclusions.txt` (report taken again on the CI run's data after one exclusion was moved back to its line) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
-| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 64 rows (two draws of 30 and 4 rows that followed the walk and the sequencer): 59 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), as last run; on the current lines 44 rows were run (the 30 of CI, m07, m11, m13, m17 to m19, m41, m43, m44, m46, m52, m54, m59 and m63) and came out the same, m03, m61 and m62 passed the build time-out on a loaded machine and m64 was stopped, and 16 rows were not run again (listed in `doc/verification.rst`); in the CI run the 30 rows gave 29 caught and 1 proved equivalent (m55) in 32.9 CPU minutes, four rows at a time on a loaded machine | `make mutants` (CI rows), `make mutants MUTANT_IDS=all` |
-| Proofs of the requirements at the reduced size | five properties, each proof decided | the 10 runs of CI pass (487 CPU seconds); the delete engine's limit is also proved at four banks; depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | about 30 minutes and at most 100 CPU minutes | 35.5 minutes of wall time and 116.5 CPU minutes (user and system time of every step, as `.ci/run` prints them) on an 8-core machine shared with two layouts and a full-size simulation, with the 30 mutant rows (32.9 CPU minutes of it); 52 passed, 0 failed. The run before, with 16 rows and the builds before the coroutine split, took 22.4 minutes and 108.2 CPU minutes | `.ci/run` |
+| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 64 rows (two draws of 30 and 4 rows that followed the walk and the sequencer), all run on the current lines: 59 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors, in 71.3 CPU minutes with the baselines and 76 minutes of wall time, two rows at a time on a loaded 8-core machine; m17, m24 and m27 were run again, with the same outcomes, after a change to wtn_csr moved their lines | `make mutants MUTANT_IDS=all` |
+| Proofs of the requirements at the reduced size | five properties, each proof decided | the 10 runs of CI pass (8.2 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks; depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
+| CI time | about 30 minutes (and at most 100 CPU minutes, so that a 2-core machine stays within CI's limit) | 11.4 minutes of wall time and 58.4 CPU minutes (lint 1.5, elab 0.7, test 38.4, coverage 0.0, mutants 9.7 and formal 8.2 CPU minutes, as `.ci/run` prints them) on a clean clone with an empty HOME and an empty compiler cache, on an 8-core machine at a load average of about 5 from other work; 53 passed, 0 failed. Held to two cores (`taskset`, so `nproc` gives 2) the same run took 31.1 minutes and 56.0 CPU minutes, 53 passed, 0 failed | `.ci/run` |
 
 Synthesis of the whole design at full size (`make synth`, ASAP7, slow corner
 WC, 320 MHz, before placement, input and output delays of 625 ps maximum and
@@ -179,113 +182,34 @@ units:
 
 No path fails, so no RTL change was needed for timing, and the only exception
 is the reset input, which has no buffer tree before placement. The make pnr
-size synthesizes whole to 118,064 cells and 30,591.6 um2 with 24 macros and
-+1,652.8 ps worst slack (`make synth-pnr`), and that netlist passes
-`make gatesim`. `doc/signoff.rst` gives the pnr
-size per unit and the layout figures.
+size synthesizes whole to 118,897 cells and 30,647.7 um2 with 24 macros and
++1,544.9 ps worst slack (`make synth-pnr`), and that netlist passes
+`make gatesim`.
+
+`make pnr` lays out the twelve units alone at the pnr size, because the
+whole pnr size is past the 40,000 cells at which the flow takes a block unit
+by unit. Every routed unit meets every criterion at 320 MHz: all nets routed,
+no router DRC violation, and no negative setup or hold slack at WC or BC.
+`doc/signoff.rst` gives area, nets, run time and memory.
+
+| Unit | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | Result, `make pnr` |
+| --- | --- | --- | --- | --- |
+| wtn_sched | 186 | +1,498.1 / +1,706.9 | +91.6 / +52.6 | routed, passes |
+| wtn_bank | 1,853 and 4 macros | +2,269.0 / +2,371.3 | +34.8 / +13.3 | routed, passes |
+| wtn_cmd | 4,154 | +1,655.8 / +1,775.4 | +62.9 / +47.5 | routed, passes |
+| wtn_arb | 5,810 and 16 macros | +1,544.0 / +1,796.2 | +37.5 / +13.8 | routed, passes |
+| wtn_slot_pipe | 7,426 | +2,002.8 / +2,236.0 | +35.0 / +24.2 | routed, passes |
+| wtn_csr | 8,185 | +1,485.8 / +1,753.0 | +57.7 / +42.4 | routed, passes |
+| wtn_ecc | 9,675 | +1,340.2 / +1,975.0 | +79.1 / +48.5 | routed, passes |
+| wtn_del | 10,077 | +1,404.9 / +1,973.0 | +70.6 / +34.6 | routed, passes |
+| wtn_key | 11,841 | +1,002.6 / +1,794.7 | +37.3 / +27.3 | routed, passes |
+| wtn_cmp | 15,121 | +1,254.4 / +1,945.0 | +36.7 / +33.8 | routed, passes |
+| wtn_ovf | 20,463 | +1,479.7 after global routing | +20.8 after global routing | not routed, two attempts |
+| wtn_ins | 30,015 | +1,226.8 after global routing | +38.6 after global routing | not routed, two attempts |
 
 ## Known issues
 
-Each line is a missed target, a failing or missing test, or a weakness found
-by review, with its reason.
-
-- The requirements name skewed indices formed by XORing index bits with
-  rotated tag bits. The skew XORs the index with the folded VRF and fixed tag
-  mixed by a per-bank matrix over GF(2), of which a rotation is one case,
-  because rotations of one fold left the two-way IPv6 fill at 83% and one
-  table in 64 VRFs at 59% to 70% (design review R13).
-- make pnr is not passed. The pnr size synthesizes to 118,064 cells, past the
-  40,000 at which the flow takes a block unit by unit, so `make pnr` lays out
-  the twelve units alone at that size. Six units are routed with every
-  criterion met: wtn_sched, wtn_bank, wtn_cmd, wtn_slot_pipe, wtn_ecc and
-  wtn_csr (`doc/signoff.rst` gives the figures). wtn_bank and wtn_cmd no
-  longer stop in the clock-tree step (design review R22): with the port delays
-  taken from the reference pins no unit has needed hold repair there.
-  wtn_arb, wtn_ovf and wtn_ins reached detailed routing with positive setup
-  and hold slack after global routing, and their runs did not finish;
-  wtn_cmp and wtn_key were stopped in placement and wtn_del was not started.
-  The runs shared an 8-core machine at a load of 25 to 48, where a
-  20,000-cell unit did not get through detailed routing in the time
-  available. The glue of `wtn_top` is timed only before placement. No logic
-  was cut from the pnr size.
-- The pnr-size netlist has not been proved equal to the RTL. `make
-  gate-equiv` (yosys-abc dsec) was stopped after 40 minutes in its first form,
-  and its present form, which holds reset in the first cycle because
-  synthesis recodes state machines, has not been run. The netlist passes
-  top_smoke (`make gatesim`), which is a simulation, not a proof.
-- CI took 116.5 CPU minutes in its last run, against the target of at most
-  100, and 35.5 minutes of wall time. That run shared its 8-core machine with
-  two layouts and a full-size simulation, which inflates CPU time, but no run
-  on a quiet machine has been made since the mutant rows of CI went from 16
-  to 30 (32.9 CPU minutes of the run) and the top-level builds were split
-  (test sequences as slow code, the rest at -O1). It has not been run on a
-  2-core machine.
-- The walk proof (proof 1) runs on the insert engine against a model of the
-  two banks and is bounded at depth 38, which covers walks of up to four
-  moves; its depth-62 task, covering all eight, was run once outside CI.
-- The command bound (proof 3) is composed from proved parts. The delete
-  engine's limit of 2 x banks + 1 operations per transaction is proved at two
-  banks in CI and at four banks by `make formal-long`, not at 16. The
-  FLUSH_VRF bound is checked by SVA and by the hard-fault tests in simulation,
-  not by a proof.
-- The no-leak proof (proof 4) runs on `wtn_top` with the register block,
-  `wtn_ecc` and the searches cut and the SECDED code passed through. From
-  empty banks (depth 28) one INSERT completes and the next command starts.
-  Run from a table holding the route, a DELETE passes steps 0 to 23 but is
-  undecided at step 24 (`slot_leak_resident`, `make formal-long`, listed in
-  `dv/known_issues.txt`), and an INSERT then a DELETE of one route in one trace
-  (about 48 cycles) was undecided at step 31, so removal of every copy by a
-  DELETE is not proved. The property that every copy of a committed route is
-  present is proved within slot_leak's depth and asserted by the leak checker
-  in every top-level test.
-- A stuck bit in a row that searches read often is rewritten by repair after
-  every report, so commands fall to their repair-flood figures, and repair
-  does not enter a correctable stuck slot in the fault queue; only a
-  FLUSH_VRF check read does (design review R20).
-- A flip that lands in a row between a flush's write and its check read is
-  reported as a stuck slot and put on the known-poison list until a WRITE_SLOT
-  clears it.
-- A slot stuck in three or more bits is beyond SECDED. It can keep an entry
-  that a flush or delete cleared, and searches then hit it without the error
-  flag. The flush reports such a slot, but the testbench does not compare
-  results read through it.
-- The cover points of two-way walks of depth 7 and 8 and of four-way walks
-  are reached only at full size (`top_walk_chain`, `top_walk_chain_two_way`).
-- The Icarus Verilog-2005 parse runs at the reduced size only, because
-  elaborating the full size takes nearly two minutes, and neither it nor
-  Verilator's 1364-2005 mode rejects every SystemVerilog construct (packed
-  multi-dimensional arrays, `for (genvar ...)`); `rtl/` was searched for these
-  by hand once.
-- The `regs` test runs at the reduced size, so the bank-owner registers above
-  bank 1 are checked in the header but not read from the hardware.
-- A multi-copy insert of n copies costs at least 2n + 2 maintenance cycles and
-  at most 20n, against a target of two per copy, because of the pending-register
-  set and clear and the walks. Under an unbroken flood of repairs a 256-copy
-  INSERT may take up to 2.6 million cycles (8 ms) by the stated bound.
-- `make churn`, `make fill` and `make flood` have not been run on this
-  release's RTL, so their figures above are those of the release before. On
-  a machine at a load average of about 30 on 8 cores, where the full-size
-  harness simulates about 550 cycles a second, `make churn` (about 26 million
-  cycles) was stopped soon after its run began, `make flood` ran past its
-  3,600 s limit and `make fill` was not started. The regress-size fills
-  (`top_fill_v4`, `top_fill_v6s`, `top_fill_vrf`) pass on this release.
-- Of the seed 2 and 3 runs of `make regress`, those of top_lookup,
-  top_corner, top_ecc, top_flood and top_flood_defaults passed, and those of
-  top_churn, top_flood_scrub and top_hard_churn have not been made.
-- `top_hard_churn` at full size (`make regress`, listed in
-  `dv/known_issues.txt`) has not passed. Its closing FLUSH_VRF runs under
-  saturating searches while searches keep reporting the stuck rows and repair
-  keeps rewriting them. With the harness's 400,000-cycle wait for an open
-  command, the flush was still open when that wait ran out (seed 1, 100
-  operations), before the stated bound of 4,728 (4,101 + n) + 48 cycles
-  (about 19.4 million). The wait now follows the stated bounds of the open
-  commands, as the test's cycle watchdog does. The 400-operation run then ran
-  past a 3,000 s wall-clock limit on a machine at a load average of 11 to 30
-  on 8 cores, with its output lost, so whether the flush ends within its
-  bound is not known, and the length that finishes has not been found. For
-  comparison, `top_hard_flush` flushes at full size in 46,483 cycles idle and
-  134,668 under saturating searches, and the reduced churn's closing flush
-  takes half its bound (6,938 of 13,728 cycles).
-- The engines testbench and the walk cases are compiled at -O0, because
-  Verilator turns their directed cases into one coroutine that gcc takes most
-  of half an hour to compile with optimization.
+The known issues stand in one list, `doc/known_issues.rst`: the tests that
+fail, with the reason each is listed, the targets missed, the parts of sign-off
+not yet passed, the departures from the requirements and the weaknesses found
+by review.
