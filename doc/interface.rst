@@ -555,9 +555,11 @@ Offset      Name             Access Reset        Contents
 0x018       IRQ_ENABLE       RW     0            [2:0] enables for IRQ_STATUS bits
 0x01C       SCRUB_RATE       RW     256          cycles between scrub ticks, 0 off
 0x020       FAULT_STAT       RO     0            [4:0] entries, [31:16] faults lost
-                                                 while full (saturating)
-0x024       FAULT_HEAD       RO     0            [31] valid, [28:24] bank,
-                                                 [23:16] way, [15:0] set
+                                                 while the fault queue or a list
+                                                 is full (saturating)
+0x024       FAULT_HEAD       RO     0            [31] valid, [30:29] kind,
+                                                 [28:24] bank, [23:16] way,
+                                                 [15:0] set
 0x028       FAULT_POP        WO     -            any write drops the head entry
 0x030       DEF_ADDR         RW     0            [15:0] VRF, [16] family
 0x034       DEF_DATA         RW     0            [NH_BITS-1:0] next hop, [31] valid
@@ -584,7 +586,17 @@ with a VRF out of range, answer SLVERR. A
 default-table access waits for the init sweep and then takes one maintenance
 cycle; DEF_STATUS.busy is 1 until it has been made. Fault queue entries for
 the default table use bank NUM_BANKS for IPv4 and NUM_BANKS+1 for IPv6, with
-the VRF as set and way 0.
+the VRF as set and way 0. FAULT_HEAD.kind tells why the slot was entered:
+
+==== =========== ===================================================
+kind Name        Entered because
+==== =========== ===================================================
+0    UNCORR      repair read an uncorrectable error
+1    STUCK       a correctable error came back in the same bit after
+                 its repair (see Stuck slots)
+2    FLUSH       a flush's check read found the slot bad
+3    -           not used
+==== =========== ===================================================
 
 === ============== ==================================================
 n   Counter        Counts
@@ -599,6 +611,7 @@ n   Counter        Counts
 12  DROPPED        error reports dropped on a full repair queue
 13  SCRUB_PASSES   scrub passes completed
 14  REPAIRS        rows rewritten by repair
+15  STUCK          slots entered in a stuck list
 === ============== ==================================================
 
 Access timing
@@ -774,9 +787,10 @@ Requester       What it does with a stuck slot
 =============== ===========================================================
 search, scrub   reports the row like any error; one stuck bit is reported
                 again at every read after its repair
-repair          one stuck bit: rewrites the row once per report, as for a
-                fresh flip; two: enters the slot in the fault queue and the
-                known-poison list, after which its reports are ignored
+repair          one stuck bit: rewrites the row once, then lists the slot
+                as stuck (see Stuck slots); two: enters the slot in the
+                fault queue and the known-poison list, after which its
+                reports are ignored
 INSERT, walk    a slot with one stuck bit that decodes as empty is free and
                 takes an entry, which then reads back corrected; a victim
                 with one stuck bit moves with its corrected data; a slot that
@@ -790,16 +804,9 @@ FLUSH_VRF       writes each bank at most once per set and checks the row with
                 valid entry, goes to the fault queue and the known-poison list
 =============== ===========================================================
 
-Repair cannot tell a stuck bit from a fresh flip, so it does not enter a
-correctable slot in the fault queue. A stuck row holds one place in its repair
-queue, and the queues are served in turn, so it costs at most one repair per
-report and every other row keeps its 4,096-cycle bound. A stuck bit in a row
-that searches read often does keep repair busy, and commands then run at the
-flood figures of Commands. A flush check is the one place where a correctable
-slot enters the fault queue, and from then on its reports are ignored until
-an update gives it fresh check bits. A flip that lands in a rewritten row
-between a flush's write and its check read (the flush's next transaction, up
-to 4,728 cycles later, 760 at the reduced size) is taken for a stuck bit.
+A flip that lands in a rewritten row between a flush's write and its check
+read (the flush's next transaction, up to 4,728 cycles later, 760 at the
+reduced size) is taken for a stuck bit.
 
 Three or more stuck bits in one slot are beyond what the code can detect, and
 a slot that takes no write at all reads back clean with what it held. The
@@ -812,6 +819,53 @@ An entry written over a stuck slot that then reads uncorrectable (a walk
 moving a victim onto two stuck bits that agreed with the empty slot, for
 example) is lost as after any double-bit error. Searches that read it set the
 error flag, and repair enters the slot in the fault queue.
+
+Stuck slots
+~~~~~~~~~~~
+
+A single stuck bit reads as a correctable error after every write, so
+without a rule of its own it would be rewritten after every report and keep
+repair busy for as long as searches read its row. Repair therefore remembers
+the slots it has corrected. Each repair queue (every bank, and the default
+table) keeps its last RECENT_DEPTH = 2 corrected slots, each with its
+syndrome, which names the bit that was wrong. The oldest is replaced first.
+
+A report of a remembered slot is a repeat when all of these hold:
+
+- its read was made after the repair's write (a read in the cycle after the
+  write counts, and a search that read the row before the write but reports
+  after it does not);
+- it names the same bit as the repair did;
+- no update was written to the slot in between.
+
+An update is any write that gives the slot fresh check bits other than
+repair's own: a command's write of the row, WRITE_SLOT, a walk's move, a
+flush, a clearing or init sweep, and for a default entry a DEF_CMD write, a /0
+command or a flush. A correctable report that is not a repeat (another bit,
+say) is a fresh flip and is repaired as usual.
+
+A repeat makes the slot stuck. The slot is entered in the fault queue with
+kind STUCK and, once the fault queue has taken it, in the stuck list of its
+repair queue, which holds STUCK_DEPTH = 2 slots (34 at full size, 6 at the
+reduced size) apart from the known-poison list. COUNTER STUCK counts the
+slots listed. From then on a report of a listed slot that names its listed
+bit is ignored, in the same way as a report of a known-poison slot. Repair
+still rewrites the slot with the rest of its row when it repairs another
+error there, and it leaves the slot listed. Any other error in a listed slot
+(another bit, or an uncorrectable word) is handled as usual, so a second
+fault there is still repaired within 4,096 cycles or reported. Searches still
+get corrected data and the error flag from a listed slot. An update removes
+the slot from the stuck list and from the remembered slots.
+
+A stuck bit therefore costs exactly one repair and one fault-queue entry of
+kind STUCK, provided its repair queue corrects fewer than two other slots
+between that repair and the next read of the slot. Otherwise its memory of
+the repair is gone and the next report costs one more repair. When the
+fault queue is full or the stuck list of the slot's queue already holds two
+slots, a repeat is repaired like a fresh flip, once per report as for any
+error, and FAULT_STAT counts the loss. A stuck row then holds one place in
+its repair queue and the queues are served in turn, so every other row keeps
+its 4,096-cycle bound, and commands keep the flood figures of Commands.
 
 Where requests meet
 -------------------

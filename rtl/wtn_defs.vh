@@ -66,6 +66,16 @@ localparam WALK_DEPTH     = 8;
 localparam POISON_DEPTH   = 16;
 localparam FAULT_DEPTH    = 16;
 
+// Stuck slots: the last repaired slots and the stuck list, per repair queue
+localparam RECENT_DEPTH   = 2;
+localparam STUCK_DEPTH    = 2;
+
+// Fault queue entry kinds (FAULT_HEAD.kind)
+localparam FAULT_KIND_BITS = 2;
+localparam [1:0] FAULT_UNCORR = 2'd0;
+localparam [1:0] FAULT_STUCK  = 2'd1;
+localparam [1:0] FAULT_FLUSH  = 2'd2;
+
 // Fixed pipeline
 localparam RESULT_LATENCY = 12;
 localparam RESULT_FIFO_DEPTH = 16;
@@ -132,6 +142,11 @@ localparam [1:0] ERR_UNC  = 2'd2;
 localparam DEF_DATA_BITS  = 1 + NH_BITS;
 localparam DEF_CHECK_BITS = 6;
 localparam DEF_BITS       = DEF_DATA_BITS + DEF_CHECK_BITS;
+
+// Hamming syndrome of a correctable word, naming the bit in error (0 for the
+// overall parity bit)
+localparam SYN_BITS       = SLOT_CHECK_BITS - 1;
+localparam DEF_SYN_BITS   = DEF_CHECK_BITS - 1;
 
 // Maintenance operations (slot kinds other than a search)
 localparam MOP_BITS = 4;
@@ -250,7 +265,8 @@ localparam CNT_UNCORR      = CNT_MAINT_CMD + 2;
 localparam CNT_DROPPED     = CNT_MAINT_CMD + 3;
 localparam CNT_SCRUB_PASS  = CNT_MAINT_CMD + 4;
 localparam CNT_REPAIRS     = CNT_MAINT_CMD + 5;
-localparam NUM_COUNTERS    = CNT_MAINT_CMD + 6;
+localparam CNT_STUCK       = CNT_MAINT_CMD + 6;
+localparam NUM_COUNTERS    = CNT_MAINT_CMD + 7;
 
 // Command engine location field
 localparam LOC_INDEX_BITS = (SET_BITS > OVF_IDX_BITS) ? SET_BITS : OVF_IDX_BITS;
