@@ -664,6 +664,8 @@ s7_rpt_valid   out   NUM_BANKS                the bank's row had an error
 s7_rpt_corr    out   NUM_BANKS*WAYS           correctable ways
 s7_rpt_unc     out   NUM_BANKS*WAYS           uncorrectable ways
 s7_rpt_sets    out   NUM_BANKS*SET_BITS       sets read
+s7_rpt_syn     out   NUM_BANKS*WAYS*SYN_BITS  Hamming syndrome of each way, meaningful
+                                              where ``s7_rpt_corr`` is set
 s7_corr_count  out   8                        correctable slots in this read
 s7_unc_count   out   8                        uncorrectable slots in this read
 s7_mrsp_rows   out   MR_ROWS_BITS             response rows (maintenance reads only)
@@ -744,6 +746,7 @@ def_rsp_err     out   2                  its error class
 def_rpt_valid   out   2                  per family, the entry read had an error
 def_rpt_vrf     out   VRF_BITS           VRF of both entries
 def_rpt_err     out   4                  error class per family
+def_rpt_syn     out   2*DEF_SYN_BITS     Hamming syndrome per family
 m_result_*      -     see interface      top-level ports
 res_push        out   1                  a result enters the FIFO
 res_hit         out   1                  it is a hit
@@ -866,6 +869,7 @@ fault_valid       in    1                     fault queue head valid (wtn_ecc)
 fault_bank        in    5                     head bank
 fault_way         in    8                     head way
 fault_set         in    16                    head set
+fault_kind        in    FAULT_KIND_BITS       head kind
 fault_count       in    5                     fault queue entries
 fault_lost        in    16                    faults lost while full (saturating)
 fault_overflow    in    1                     a fault was lost (event)
@@ -882,6 +886,7 @@ cnt_unc           in    8                     ``s7_unc_count`` of wtn_cmp
 cnt_dropped       in    1                     from wtn_ecc
 cnt_scrub_pass    in    1                     from wtn_ecc
 cnt_repair        in    1                     from wtn_ecc
+cnt_stuck         in    1                     from wtn_ecc
 ================= ===== ===================== ==========================================
 
 Enable sequence. Writing CTRL.enable = 1 runs the enable check in
@@ -903,10 +908,12 @@ s7_rpt_valid        in    NUM_BANKS              error report of wtn_cmp
 s7_rpt_corr         in    NUM_BANKS*WAYS         correctable ways
 s7_rpt_unc          in    NUM_BANKS*WAYS         uncorrectable ways
 s7_rpt_sets         in    NUM_BANKS*SET_BITS     sets read
+s7_rpt_syn          in    NUM_BANKS*WAYS*SYN_BITS syndrome of each way
 def_rpt_valid       in    2                      default report of wtn_arb, both
                                                  families in one cycle
 def_rpt_vrf         in    VRF_BITS               its VRF
 def_rpt_err         in    4                      error class per family
+def_rpt_syn         in    2*DEF_SYN_BITS         syndrome per family
 check_fault_valid   in    1                      ``del_fault_valid`` of wtn_del
 check_fault_bank    in    BANK_BITS              ``del_fault_bank``
 check_fault_set     in    SET_BITS               ``del_fault_set``
@@ -929,6 +936,7 @@ fault_bank          out   5                      head bank (NUM_BANKS and NUM_BA
                                                  for the default table)
 fault_way           out   8                      head way
 fault_set           out   16                     head set, or VRF for the default table
+fault_kind          out   FAULT_KIND_BITS        head kind (``FAULT_*``)
 fault_count         out   5                      fault queue entries
 fault_lost          out   16                     faults lost while full (saturating)
 fault_overflow      out   1                      a fault was lost (event)
@@ -936,6 +944,7 @@ report_dropped      out   1                      a report was dropped (event)
 cnt_dropped         out   1                      counter event
 cnt_scrub_pass      out   1                      counter event
 cnt_repair          out   1                      counter event
+cnt_stuck           out   1                      counter event, a slot was listed stuck
 =================== ===== ====================== =========================================
 
 The write snoop drops known-poison entries that a write re-encodes. wtn_ecc

@@ -867,6 +867,11 @@ error, and FAULT_STAT counts the loss. A stuck row then holds one place in
 its repair queue and the queues are served in turn, so every other row keeps
 its 4,096-cycle bound, and commands keep the flood figures of Commands.
 
+Repair cannot tell a stuck bit from a fresh flip of the same bit, so a second
+flip of the bit it has just corrected is taken for a stuck bit. The slot
+then keeps the flipped bit, reads corrected with the error flag, and is in
+the fault queue until software rewrites it (WRITE_SLOT) or an update does.
+
 Where requests meet
 -------------------
 
