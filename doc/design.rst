@@ -908,7 +908,7 @@ s7_rpt_valid        in    NUM_BANKS              error report of wtn_cmp
 s7_rpt_corr         in    NUM_BANKS*WAYS         correctable ways
 s7_rpt_unc          in    NUM_BANKS*WAYS         uncorrectable ways
 s7_rpt_sets         in    NUM_BANKS*SET_BITS     sets read
-s7_rpt_syn          in    NUM_BANKS*WAYS*SYN_BITS syndrome of each way
+s7_rpt_syn          in    as wtn_cmp             syndrome of each way
 def_rpt_valid       in    2                      default report of wtn_arb, both
                                                  families in one cycle
 def_rpt_vrf         in    VRF_BITS               its VRF
