@@ -44,6 +44,7 @@ module wtn_arb #(
     def_rpt_valid,
     def_rpt_vrf,
     def_rpt_err,
+    def_rpt_syn,
     m_result_valid,
     m_result_ready,
     m_result_tag,
@@ -93,6 +94,7 @@ module wtn_arb #(
   output reg [1:0] def_rpt_valid;
   output reg [VRF_BITS-1:0] def_rpt_vrf;
   output reg [3:0] def_rpt_err;
+  output reg [2*DEF_SYN_BITS-1:0] def_rpt_syn;
   output m_result_valid;
   input m_result_ready;
   output [SEARCH_TAG_BITS-1:0] m_result_tag;
@@ -181,9 +183,11 @@ module wtn_arb #(
   reg  [                1:0] s6_valid_reg;
   reg  [      2*NH_BITS-1:0] s6_nh_reg;
   reg  [                3:0] s6_err_reg;
+  reg  [ 2*DEF_SYN_BITS-1:0] s6_syn_reg;
 
   wire [2*DEF_DATA_BITS-1:0] decoded_data;
   wire [                3:0] decoded_err;
+  wire [ 2*DEF_SYN_BITS-1:0] decoded_syn;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -226,13 +230,16 @@ module wtn_arb #(
           .data    (s5_word_reg[family*DEF_BITS+:DEF_DATA_BITS]),
           .check   (s5_word_reg[family*DEF_BITS+DEF_DATA_BITS+:DEF_CHECK_BITS]),
           .data_out(decoded_data[family*DEF_DATA_BITS+:DEF_DATA_BITS]),
-          .err     (decoded_err[family*2+:2])
+          .err     (decoded_err[family*2+:2]),
+          .syndrome(decoded_syn[family*DEF_SYN_BITS+:DEF_SYN_BITS])
       );
 
       always @(posedge clk) begin
         s6_valid_reg[family] <= decoded_data[family*DEF_DATA_BITS+NH_BITS];
         s6_nh_reg[family*NH_BITS+:NH_BITS] <= decoded_data[family*DEF_DATA_BITS+:NH_BITS];
         s6_err_reg[family*2+:2] <= s5_read_reg[family] ? decoded_err[family*2+:2] : ERR_NONE;
+        s6_syn_reg[family*DEF_SYN_BITS+:DEF_SYN_BITS] <=
+            decoded_syn[family*DEF_SYN_BITS+:DEF_SYN_BITS];
       end
     end
   endgenerate
@@ -258,6 +265,7 @@ module wtn_arb #(
     def_rsp_err   <= s6_err_reg[s6_family_reg*2+:2];
     def_rpt_vrf   <= s6_vrf_reg;
     def_rpt_err   <= s6_err_reg;
+    def_rpt_syn   <= s6_syn_reg;
     s7_def_nh_reg <= s6_nh_reg;
     for (table_family = 0; table_family < 2; table_family = table_family + 1) begin
       s7_def_hit_reg[table_family] <= s6_read_reg[table_family] && s6_valid_reg[table_family] &&

@@ -1,10 +1,10 @@
 // Search-path SECDED decode and slot compare
 //
 // Cycle 5 decodes every slot of every bank and registers the corrected data,
-// the stored check bits and the error class. Cycle 6 assembles entries of the
-// owning class's width in each bank, compares them against that class's
-// compacted tag and registers the best match per bank, the exact-match flags,
-// the error report and the maintenance response rows.
+// the stored check bits, the error class and the syndrome. Cycle 6
+// assembles entries of the owning class's width in each bank, compares them
+// against that class's compacted tag and registers the best match per bank,
+// the exact-match flags, the error report and the maintenance response rows.
 module wtn_cmp #(
     parameter NUM_BANKS    = 16,
     parameter SET_BITS     = 12,
@@ -40,6 +40,7 @@ module wtn_cmp #(
     s7_rpt_corr,
     s7_rpt_unc,
     s7_rpt_sets,
+    s7_rpt_syn,
     s7_corr_count,
     s7_unc_count,
     s7_mrsp_rows,
@@ -78,6 +79,7 @@ module wtn_cmp #(
   output reg [SLOTS-1:0] s7_rpt_corr;
   output reg [SLOTS-1:0] s7_rpt_unc;
   output reg [NUM_BANKS*SET_BITS-1:0] s7_rpt_sets;
+  output reg [SLOTS*SYN_BITS-1:0] s7_rpt_syn;
   output reg [COUNT_BITS-1:0] s7_corr_count;
   output reg [COUNT_BITS-1:0] s7_unc_count;
   output reg [MR_ROWS_BITS-1:0] s7_mrsp_rows;
@@ -108,9 +110,11 @@ module wtn_cmp #(
   reg     [   SLOTS*SLOT_DATA_BITS-1:0] s6_data_reg;
   reg     [  SLOTS*SLOT_CHECK_BITS-1:0] s6_check_reg;
   reg     [                SLOTS*2-1:0] s6_err_reg;
+  reg     [         SLOTS*SYN_BITS-1:0] s6_syn_reg;
 
   wire    [   SLOTS*SLOT_DATA_BITS-1:0] decoded_data;
   wire    [                SLOTS*2-1:0] decoded_err;
+  wire    [         SLOTS*SYN_BITS-1:0] decoded_syn;
 
   integer                               bank;
   integer                               slot;
@@ -160,7 +164,8 @@ module wtn_cmp #(
           .data    (s5_rows[way_slot*SLOT_BITS+:SLOT_DATA_BITS]),
           .check   (s5_rows[way_slot*SLOT_BITS+SLOT_DATA_BITS+:SLOT_CHECK_BITS]),
           .data_out(decoded_data[way_slot*SLOT_DATA_BITS+:SLOT_DATA_BITS]),
-          .err     (decoded_err[way_slot*2+:2])
+          .err     (decoded_err[way_slot*2+:2]),
+          .syndrome(decoded_syn[way_slot*SYN_BITS+:SYN_BITS])
       );
     end
   endgenerate
@@ -187,6 +192,7 @@ module wtn_cmp #(
       s6_check_reg[slot*SLOT_CHECK_BITS+:SLOT_CHECK_BITS] <=
           s5_rows[slot*SLOT_BITS+SLOT_DATA_BITS+:SLOT_CHECK_BITS];
       s6_err_reg[slot*2+:2] <= decoded_err[slot*2+:2];
+      s6_syn_reg[slot*SYN_BITS+:SYN_BITS] <= decoded_syn[slot*SYN_BITS+:SYN_BITS];
       s6_data_reg[slot*SLOT_DATA_BITS+:SLOT_DATA_BITS] <=
           decoded_data[slot*SLOT_DATA_BITS+:SLOT_DATA_BITS];
     end
@@ -316,6 +322,7 @@ module wtn_cmp #(
     s7_rpt_corr   <= slot_corr;
     s7_rpt_unc    <= slot_unc;
     s7_rpt_sets   <= s6_sets_reg;
+    s7_rpt_syn    <= s6_syn_reg;
     s7_corr_count <= corr_count;
     s7_unc_count  <= unc_count;
   end

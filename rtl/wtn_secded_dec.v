@@ -24,7 +24,8 @@ module wtn_secded_dec #(
     input      [ DATA_BITS-1:0] data,
     input      [CHECK_BITS-1:0] check,
     output     [ DATA_BITS-1:0] data_out,
-    output reg [           1:0] err
+    output reg [           1:0] err,
+    output     [CHECK_BITS-2:0] syndrome
 );
 
   `include "wtn_defs.vh"
@@ -53,10 +54,9 @@ module wtn_secded_dec #(
   endfunction
 
   // Syndrome
-  wire [  CHECK_BITS-1:0] expected;
-  wire [HAMMING_BITS-1:0] syndrome;
-  wire                    parity_error;
-  wire                    syndrome_valid;
+  wire [CHECK_BITS-1:0] expected;
+  wire                  parity_error;
+  wire                  syndrome_valid;
 
   wtn_secded_enc #(
       .NUM_BANKS   (NUM_BANKS),

@@ -19,11 +19,15 @@ module wtn_secded_dec #(
     input  [ DATA_BITS-1:0] data,
     input  [CHECK_BITS-1:0] check,
     output [ DATA_BITS-1:0] data_out,
-    output [           1:0] err
+    output [           1:0] err,
+    output [CHECK_BITS-2:0] syndrome
 );
   /* verilator lint_on UNUSEDPARAM */
 
   assign data_out = data;
   assign err = 2'd0;
+
+  // Clean words only, so a zero syndrome
+  assign syndrome = {(CHECK_BITS - 1) {1'b0}};
 
 endmodule

@@ -45,6 +45,7 @@ module tb_wtn_arb #(
   wire [1:0] def_rpt_valid;
   wire [VRF_BITS-1:0] def_rpt_vrf;
   wire [3:0] def_rpt_err;
+  wire [2*DEF_SYN_BITS-1:0] def_rpt_syn;
   wire m_result_valid;
   logic m_result_ready;
   wire [SEARCH_TAG_BITS-1:0] m_result_tag;
@@ -95,6 +96,7 @@ module tb_wtn_arb #(
       .def_rpt_valid (def_rpt_valid),
       .def_rpt_vrf   (def_rpt_vrf),
       .def_rpt_err   (def_rpt_err),
+      .def_rpt_syn   (def_rpt_syn),
       .m_result_valid(m_result_valid),
       .m_result_ready(m_result_ready),
       .m_result_tag  (m_result_tag),

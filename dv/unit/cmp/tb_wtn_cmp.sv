@@ -44,6 +44,7 @@ module tb_wtn_cmp #(
   wire [SLOTS-1:0] s7_rpt_corr;
   wire [SLOTS-1:0] s7_rpt_unc;
   wire [NUM_BANKS*SET_BITS-1:0] s7_rpt_sets;
+  wire [SLOTS*SYN_BITS-1:0] s7_rpt_syn;
   wire [7:0] s7_corr_count;
   wire [7:0] s7_unc_count;
   wire [MR_ROWS_BITS-1:0] s7_mrsp_rows;
@@ -84,6 +85,7 @@ module tb_wtn_cmp #(
       .s7_rpt_corr  (s7_rpt_corr),
       .s7_rpt_unc   (s7_rpt_unc),
       .s7_rpt_sets  (s7_rpt_sets),
+      .s7_rpt_syn   (s7_rpt_syn),
       .s7_corr_count(s7_corr_count),
       .s7_unc_count (s7_unc_count),
       .s7_mrsp_rows (s7_mrsp_rows),
@@ -134,6 +136,7 @@ module tb_wtn_cmp #(
     logic [SLOT_DATA_BITS-1:0] data[SLOTS];
     logic [SLOT_CHECK_BITS-1:0] check[SLOTS];
     logic [1:0] err[SLOTS];
+    logic [SYN_BITS-1:0] syn[SLOTS];
     logic exact[SLOTS];
   } expect_t;
 
@@ -143,6 +146,7 @@ module tb_wtn_cmp #(
   int bank_hits = 0;
   int exact_hits = 0;
   int hidden_hits = 0;
+  int syndrome_checks = 0;
   int cycles = 0;
 
   // Class configuration in the model
@@ -392,6 +396,27 @@ module tb_wtn_cmp #(
     end
   endfunction
 
+  // Hamming code positions: data bit i at the i-th position from 3 that is
+  // not a power of two, Hamming bit j at 2^j
+  int code_position[SLOT_DATA_BITS+SYN_BITS];
+
+  initial begin
+    static int position = 2;
+    for (int i = 0; i < SLOT_DATA_BITS; i++) begin
+      do position++; while ((position & (position - 1)) == 0);
+      code_position[i] = position;
+    end
+    for (int j = 0; j < SYN_BITS; j++) code_position[SLOT_DATA_BITS+j] = 1 << j;
+  end
+
+  // Syndrome of a received word: the XOR of the positions of its set data
+  // and Hamming bits, the overall parity bit left out
+  function automatic logic [SYN_BITS-1:0] word_syndrome(logic [SLOT_BITS-1:0] word);
+    int syndrome = 0;
+    for (int i = 0; i < SLOT_DATA_BITS + SYN_BITS; i++) if (word[i]) syndrome ^= code_position[i];
+    return SYN_BITS'(syndrome);
+  endfunction
+
   // Row with flips applied
   task automatic drive_rows(ref expect_t exp);
     for (int s = 0; s < SLOTS; s++) begin
@@ -401,6 +426,7 @@ module tb_wtn_cmp #(
       s5_rows[s*SLOT_BITS+:SLOT_BITS] = word;
       exp.data[s] = (flips[s] == 2) ? word[SLOT_DATA_BITS-1:0] : clean[s];
       exp.check[s] = word[SLOT_BITS-1:SLOT_DATA_BITS];
+      exp.syn[s] = word_syndrome(word);
     end
   endtask
 
@@ -440,6 +466,11 @@ module tb_wtn_cmp #(
             fail("rpt corr", s, int'(s7_rpt_corr[s]), int'(exp.corr[s]));
           if (s7_rpt_unc[s] !== exp.unc[s])
             fail("rpt unc", s, int'(s7_rpt_unc[s]), int'(exp.unc[s]));
+          if (exp.corr[s]) begin
+            syndrome_checks++;
+            if (s7_rpt_syn[s*SYN_BITS+:SYN_BITS] !== exp.syn[s])
+              fail("rpt syndrome", s, int'(s7_rpt_syn[s*SYN_BITS+:SYN_BITS]), int'(exp.syn[s]));
+          end
         end
       end
     end
@@ -499,9 +530,11 @@ module tb_wtn_cmp #(
       end
     end
 
-    $display("checks %0d, bank hits %0d, exact flags %0d, hidden matches %0d, errors %0d", checks,
-             bank_hits, exact_hits, hidden_hits, errors);
-    if (errors == 0 && bank_hits > 100 && exact_hits > 10) $display("TEST PASSED");
+    $display(
+        "checks %0d, bank hits %0d, exact flags %0d, hidden matches %0d, syndromes %0d, errors %0d",
+        checks, bank_hits, exact_hits, hidden_hits, syndrome_checks, errors);
+    if (errors == 0 && bank_hits > 100 && exact_hits > 10 && syndrome_checks > 100)
+      $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
   end

@@ -17,12 +17,13 @@ module secded_lane #(
   localparam logic [1:0] ERR_CORR = 2'd1;
   localparam logic [1:0] ERR_UNC = 2'd2;
 
-  logic [ DATA_BITS-1:0] data;
-  logic [CHECK_BITS-1:0] check;
-  logic [ DATA_BITS-1:0] rx_data;
-  logic [CHECK_BITS-1:0] rx_check;
-  logic [ DATA_BITS-1:0] data_out;
-  logic [           1:0] err;
+  logic [   DATA_BITS-1:0] data;
+  logic [  CHECK_BITS-1:0] check;
+  logic [   DATA_BITS-1:0] rx_data;
+  logic [  CHECK_BITS-1:0] rx_check;
+  logic [   DATA_BITS-1:0] data_out;
+  logic [             1:0] err;
+  logic [HAMMING_BITS-1:0] syndrome_out;
 
   wtn_secded_enc #(
       .DATA_BITS (DATA_BITS),
@@ -39,8 +40,12 @@ module secded_lane #(
       .data    (rx_data),
       .check   (rx_check),
       .data_out(data_out),
-      .err     (err)
+      .err     (err),
+      .syndrome(syndrome_out)
   );
+
+  // Code position of every code word bit
+  int positions[CODE_BITS];
 
   // Data bits fill the code positions 3, 5, 6, 7, 9 and so on, skipping
   // powers of two. Hamming bit i covers every position with bit i set, and
@@ -79,18 +84,27 @@ module secded_lane #(
 
   task automatic fail(input string what);
     errors++;
-    $error("%0d/%0d: %s (data %h, flipped word %h_%h, out %h, err %0d)", DATA_BITS, CHECK_BITS,
-           what, data, rx_check, rx_data, data_out, err);
+    $error("%0d/%0d: %s (data %h, flipped word %h_%h, out %h, err %0d, syndrome %0d)", DATA_BITS,
+           CHECK_BITS, what, data, rx_check, rx_data, data_out, err, syndrome_out);
   endtask
 
   // Apply a code word with the given bits flipped, flips[CODE_BITS-1:DATA_BITS]
-  // landing on the check bits
+  // landing on the check bits. The syndrome is the XOR of the positions of
+  // every received data and Hamming bit that is set, so for a single error it
+  // is the flipped bit's position, and 0 for the overall parity bit.
   task automatic apply(input logic [CODE_BITS-1:0] flips);
+    logic [CODE_BITS-1:0] received;
+    int expected_syndrome = 0;
     #1;
     checks++;
     if (check !== model_check(data)) fail("encoder differs from the model");
-    {rx_check, rx_data} = {check, data} ^ flips;
+    received = {check, data} ^ flips;
+    {rx_check, rx_data} = received;
+    for (int code_bit = 0; code_bit < DATA_BITS + HAMMING_BITS; code_bit++)
+      if (received[code_bit]) expected_syndrome ^= positions[code_bit];
     #1;
+    if (syndrome_out !== HAMMING_BITS'(expected_syndrome))
+      fail("syndrome differs from the received word's");
   endtask
 
   task automatic run_word(input logic [DATA_BITS-1:0] value, input int doubles);
@@ -103,6 +117,8 @@ module secded_lane #(
       apply(CODE_BITS'(1) << position);
       if (err !== ERR_CORR) fail("single error not classed as corrected");
       if (data_out !== data) fail("single error not corrected");
+      if (syndrome_out !== HAMMING_BITS'(model_position(position)))
+        fail("syndrome does not name the flipped bit");
     end
 
     for (int pair = 0; pair < doubles; pair++) begin
@@ -135,6 +151,9 @@ module secded_lane #(
   endtask
 
   initial begin
+    for (int code_bit = 0; code_bit < CODE_BITS; code_bit++)
+    positions[code_bit] = model_position(code_bit);
+
     done   = 1'b0;
     errors = 0;
     checks = 0;
