@@ -21,6 +21,7 @@ rtl/wtn_eng_seq.v
 rtl/wtn_del.v
 rtl/wtn_ecc_fault.v
 rtl/wtn_ecc_queue.v
+rtl/wtn_ecc_stuck.v
 rtl/wtn_ecc.v
 rtl/wtn_first_set.v
 rtl/wtn_ins.v

@@ -5,9 +5,10 @@
 // reads enter a repair queue per bank plus one for the default table, and
 // one queued row at a time is re-read and written back with its correctable
 // slots re-encoded. Uncorrectable slots, and slots that a flush found bad
-// after rewriting them, go to the fault queue and the known-poison list. The
-// scrubber reads one set of every bank per tick, owing
-// ticks it cannot serve at once and taking turns with repair to catch up.
+// after rewriting them, go to the fault queue and the known-poison list, and
+// a slot whose repaired bit comes back goes to the fault queue and a stuck
+// list (wtn_ecc_stuck). The scrubber reads one set of every bank per tick,
+// owing ticks it cannot serve at once and taking turns with repair to catch up.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ecc #(
@@ -35,9 +36,11 @@ module wtn_ecc #(
     s7_rpt_corr,
     s7_rpt_unc,
     s7_rpt_sets,
+    s7_rpt_syn,
     def_rpt_valid,
     def_rpt_vrf,
     def_rpt_err,
+    def_rpt_syn,
     check_fault_valid,
     check_fault_bank,
     check_fault_set,
@@ -59,13 +62,15 @@ module wtn_ecc #(
     fault_bank,
     fault_way,
     fault_set,
+    fault_kind,
     fault_count,
     fault_lost,
     fault_overflow,
     report_dropped,
     cnt_dropped,
     cnt_scrub_pass,
-    cnt_repair
+    cnt_repair,
+    cnt_stuck
 );
   `include "wtn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -77,7 +82,7 @@ module wtn_ecc #(
   localparam FBANK_BITS = $clog2(NUM_BANKS + 2);
   localparam FAULT_COUNT_BITS = $clog2(FAULT_DEPTH + 1);
   localparam LOST_BITS = 16;
-  localparam LOST_STEP_BITS = $clog2(QUEUES + 3);
+  localparam LOST_STEP_BITS = $clog2(2 * QUEUES + 3);
   localparam RESPONSE_DELAY = 7;
   localparam SWEEP_TAIL = 3;
   localparam OWED_BITS = 4;
@@ -107,9 +112,11 @@ module wtn_ecc #(
   input [NUM_BANKS*WAYS-1:0] s7_rpt_corr;
   input [NUM_BANKS*WAYS-1:0] s7_rpt_unc;
   input [NUM_BANKS*SET_BITS-1:0] s7_rpt_sets;
+  input [NUM_BANKS*WAYS*SYN_BITS-1:0] s7_rpt_syn;
   input [1:0] def_rpt_valid;
   input [VRF_BITS-1:0] def_rpt_vrf;
   input [3:0] def_rpt_err;
+  input [2*DEF_SYN_BITS-1:0] def_rpt_syn;
   input check_fault_valid;
   input [BANK_BITS-1:0] check_fault_bank;
   input [SET_BITS-1:0] check_fault_set;
@@ -131,6 +138,7 @@ module wtn_ecc #(
   output reg [4:0] fault_bank;
   output reg [7:0] fault_way;
   output reg [15:0] fault_set;
+  output [FAULT_KIND_BITS-1:0] fault_kind;
   output [4:0] fault_count;
   output [15:0] fault_lost;
   output fault_overflow;
@@ -138,12 +146,15 @@ module wtn_ecc #(
   output cnt_dropped;
   output cnt_scrub_pass;
   output cnt_repair;
+  output cnt_stuck;
 
   // Configuration limits
   generate
-    if (VRF_BITS > SET_BITS || SET_BITS > 16 || FBANK_BITS > 5 || WAY_BITS > 8) begin : g_bad_config
+    if (VRF_BITS > SET_BITS || SET_BITS > 16 || FBANK_BITS > 5 || WAY_BITS > 8 || WAYS < 2)
+    begin : g_bad_config
       // Default entries are swept and scrubbed by set number, so a VRF must
       // fit in a set index, and fault locations must fit the FAULT_HEAD fields.
+      // The stuck lists keep the two default families in the place of ways.
       wtn_ecc_unsupported_configuration u_stop ();
     end
   endgenerate
@@ -184,10 +195,11 @@ module wtn_ecc #(
   reg [2:0] wait_reg;
   reg [QUEUE_BITS-1:0] last_queue_reg;
 
-  // Uncorrectable slots waiting for the fault queue
+  // Faulty slots waiting for the fault queue
   reg [WAYS-1:0] add_ways_reg;
   reg [FBANK_BITS-1:0] add_bank_reg;
   reg [SET_BITS-1:0] add_set_reg;
+  reg [FAULT_KIND_BITS-1:0] add_kind_reg;
 
   // Flush check faults waiting for the feed above
   reg [WAYS-1:0] check_ways_reg;
@@ -215,6 +227,11 @@ module wtn_ecc #(
   wire [1:0] def_push;
   wire [1:0] def_dup;
   wire [1:0] def_drop;
+  wire [NUM_BANKS-1:0] lost_drop;
+  wire def_lost_drop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire def_lost_dup;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [QUEUES-1:0] queue_pop;
   wire [QUEUES-1:0] queue_head_valid;
   wire [NUM_BANKS*SET_BITS-1:0] bank_head_set;
@@ -224,10 +241,29 @@ module wtn_ecc #(
   wire fault_full;
   wire poison_full;
   wire add_lost;
+  wire add_taken;
+  wire add_hold;
+  wire [NUM_BANKS*WAYS-1:0] stuck_hit;
+  wire [1:0] def_stuck_hit;
+  wire record_valid;
+  reg [QUEUE_BITS-1:0] record_queue;
+  reg [SET_BITS-1:0] record_set;
+  reg [WAYS-1:0] record_ways;
+  wire stuck_feed_valid;
+  wire [FBANK_BITS-1:0] stuck_feed_bank;
+  wire [WAY_BITS-1:0] stuck_feed_way;
+  wire [SET_BITS-1:0] stuck_feed_set;
+  wire stuck_take;
+  wire [NUM_BANKS-1:0] stuck_lost_push;
+  wire [NUM_BANKS*SET_BITS-1:0] stuck_lost_set;
+  wire stuck_def_lost_push;
+  wire [DEF_KEY_BITS-1:0] stuck_def_lost_key;
+  wire [QUEUES-1:0] list_lost;
   wire fault_head_valid;
   wire [FBANK_BITS-1:0] fault_head_bank;
   wire [WAY_BITS-1:0] fault_head_way;
   wire [SET_BITS-1:0] fault_head_set;
+  wire [FAULT_KIND_BITS-1:0] fault_head_kind;
   wire [FAULT_COUNT_BITS-1:0] fault_entries;
   wire sweep_start;
   wire repair_start;
@@ -253,6 +289,8 @@ module wtn_ecc #(
   reg [WAYS-1:0] rsp_unc;
   reg [WAYS-1:0] rsp_valid_bits;
   reg [WAYS-1:0] rsp_listed;
+  reg [WAYS-1:0] rsp_stuck;
+  reg [WAYS-1:0] stuck_way_pick;
   reg [FBANK_BITS-1:0] check_fault_bank_wide;
   wire check_feed;
   wire rsp_ok;
@@ -260,6 +298,7 @@ module wtn_ecc #(
   integer head_index;
   integer field_bank;
   integer lost_bank;
+  integer lost_queue;
   integer pick_index;
   integer add_index;
   integer rsp_bank;
@@ -303,11 +342,15 @@ module wtn_ecc #(
       wire [WAYS-1:0] fresh;
       wire [SET_BITS-1:0] set;
       wire busy;
+      // Only a drop of a returned repeat is counted
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire lost_dup;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign set = s7_rpt_sets[gbank*SET_BITS+:SET_BITS];
       assign corr = s7_rpt_valid[gbank] ? s7_rpt_corr[gbank*WAYS+:WAYS] : {WAYS{1'b0}};
       assign unc = s7_rpt_valid[gbank] ? s7_rpt_unc[gbank*WAYS+:WAYS] : {WAYS{1'b0}};
-      assign fresh = (corr | unc) & ~poison_hit[gbank*WAYS+:WAYS];
+      assign fresh = (corr | unc) & ~poison_hit[gbank*WAYS+:WAYS] & ~stuck_hit[gbank*WAYS+:WAYS];
       assign busy  = (cur_valid_reg && !cur_is_def_reg && cur_bank_reg == gbank &&
                       cur_set_reg == set) ||
                      (recent_valid && !recent_is_def_reg && recent_bank_reg == gbank &&
@@ -326,15 +369,16 @@ module wtn_ecc #(
           .NH_BITS     (NH_BITS),
           .OVF_DEPTH   (OVF_DEPTH),
           .REPAIR_DEPTH(REPAIR_DEPTH),
-          .KEY_BITS    (SET_BITS)
+          .KEY_BITS    (SET_BITS),
+          .PUSHES      (2)
       ) u_queue (
           .clk       (clk),
           .rst_n     (rst_n),
           .flush     (sweep_start),
-          .push_valid(queue_push[gbank]),
-          .push_key  (set),
-          .push_dup  (queue_dup[gbank]),
-          .push_drop (queue_drop[gbank]),
+          .push_valid({stuck_lost_push[gbank], queue_push[gbank]}),
+          .push_key  ({stuck_lost_set[gbank*SET_BITS+:SET_BITS], set}),
+          .push_dup  ({lost_dup, queue_dup[gbank]}),
+          .push_drop ({lost_drop[gbank], queue_drop[gbank]}),
           .pop       (queue_pop[gbank]),
           .head_valid(queue_head_valid[gbank]),
           .head_key  (bank_head_set[gbank*SET_BITS+:SET_BITS])
@@ -342,7 +386,7 @@ module wtn_ecc #(
     end
   endgenerate
 
-  // Both families of the reported VRF, IPv4 on push port 0
+  // Both families of the reported VRF, IPv4 first, after a returned repeat
   genvar gfamily;
   generate
     for (gfamily = 0; gfamily < 2; gfamily = gfamily + 1) begin : g_family
@@ -352,7 +396,7 @@ module wtn_ecc #(
       assign key = def_rpt_key[gfamily*DEF_KEY_BITS+:DEF_KEY_BITS];
       assign err = def_rpt_err[gfamily*2+:2];
       assign def_err_seen[gfamily] = def_rpt_valid[gfamily] && (err != ERR_NONE) &&
-                                     !def_poison_hit[gfamily];
+                                     !def_poison_hit[gfamily] && !def_stuck_hit[gfamily];
       assign def_busy[gfamily] = (cur_valid_reg && cur_is_def_reg && cur_def_reg == key) ||
                                  (recent_valid && recent_is_def_reg && recent_def_reg == key);
       assign def_lost[gfamily] = def_err_seen[gfamily] && (err == ERR_UNC) &&
@@ -374,26 +418,30 @@ module wtn_ecc #(
       .OVF_DEPTH   (OVF_DEPTH),
       .REPAIR_DEPTH(REPAIR_DEPTH),
       .KEY_BITS    (DEF_KEY_BITS),
-      .PUSHES      (2)
+      .PUSHES      (3)
   ) u_def_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (sweep_start),
-      .push_valid(def_push),
-      .push_key  (def_rpt_key),
-      .push_dup  (def_dup),
-      .push_drop (def_drop),
+      .push_valid({def_push, stuck_def_lost_push}),
+      .push_key  ({def_rpt_key, stuck_def_lost_key}),
+      .push_dup  ({def_dup, def_lost_dup}),
+      .push_drop ({def_drop, def_lost_drop}),
       .pop       (queue_pop[DEF_QUEUE]),
       .head_valid(queue_head_valid[DEF_QUEUE]),
       .head_key  (def_head_key)
   );
 
-  // Reports ignored while the fault queue or the poison list is full
+  // Reports ignored while the fault queue or the poison list is full, and
+  // repeats that found the fault queue or their stuck list full
   always @* begin
     lost_step = {{(LOST_STEP_BITS - 1) {1'b0}}, def_lost[FAMILY_V4] && !sweeping_reg} +
                 {{(LOST_STEP_BITS - 1) {1'b0}}, def_lost[FAMILY_V6] && !sweeping_reg};
     for (lost_bank = 0; lost_bank < NUM_BANKS; lost_bank = lost_bank + 1) begin
       lost_step = lost_step + {{(LOST_STEP_BITS - 1) {1'b0}}, bank_lost[lost_bank]};
+    end
+    for (lost_queue = 0; lost_queue < QUEUES; lost_queue = lost_queue + 1) begin
+      lost_step = lost_step + {{(LOST_STEP_BITS - 1) {1'b0}}, list_lost[lost_queue]};
     end
     lost_step = lost_step + {{(LOST_STEP_BITS - 1) {1'b0}}, add_lost};
   end
@@ -445,12 +493,15 @@ module wtn_ecc #(
       .add_bank      (add_bank_reg),
       .add_way       (add_way),
       .add_set       (add_set_reg),
+      .add_kind      (add_kind_reg),
       .add_lost      (add_lost),
+      .add_taken     (add_taken),
       .fault_pop     (fault_pop),
       .head_valid    (fault_head_valid),
       .head_bank     (fault_head_bank),
       .head_way      (fault_head_way),
       .head_set      (fault_head_set),
+      .head_kind     (fault_head_kind),
       .fault_count   (fault_entries),
       .fault_full    (fault_full),
       .poison_full   (poison_full),
@@ -470,6 +521,7 @@ module wtn_ecc #(
 
   assign fault_valid = fault_head_valid;
   assign fault_count = fault_entries;
+  assign fault_kind  = fault_head_kind;
 
   always @* begin
     fault_bank                 = 5'd0;
@@ -486,12 +538,14 @@ module wtn_ecc #(
   assign rsp_def_err = mrsp_data[MR_DEF_ERR_LSB+:2];
 
   always @* begin
-    rsp_ways = {WAYS * MR_WAY_BITS{1'b0}};
+    rsp_ways   = {WAYS * MR_WAY_BITS{1'b0}};
     rsp_listed = {WAYS{1'b0}};
+    rsp_stuck  = {WAYS{1'b0}};
     for (rsp_bank = 0; rsp_bank < NUM_BANKS; rsp_bank = rsp_bank + 1) begin
       if (cur_bank_reg == rsp_bank[BANK_BITS-1:0]) begin
         rsp_ways   = mrsp_data[rsp_bank*WAYS*MR_WAY_BITS+:WAYS*MR_WAY_BITS];
         rsp_listed = poison_hit[rsp_bank*WAYS+:WAYS];
+        rsp_stuck  = stuck_hit[rsp_bank*WAYS+:WAYS];
       end
     end
     for (rsp_way = 0; rsp_way < WAYS; rsp_way = rsp_way + 1) begin
@@ -515,14 +569,97 @@ module wtn_ecc #(
     end
   end
 
+  // Slots corrected by this repair, remembered by wtn_ecc_stuck
+  always @* begin
+    record_queue = {QUEUE_BITS{1'b0}};
+    record_queue[BANK_BITS-1:0] = cur_bank_reg;
+    record_set = cur_set_reg;
+    record_ways = rsp_corr & ~rsp_listed & ~rsp_stuck;
+    if (cur_is_def_reg) begin
+      record_queue = DEF_QUEUE[QUEUE_BITS-1:0];
+      record_set = rsp_vrf_set;
+      record_ways = {WAYS{1'b0}};
+      record_ways[0] = !cur_def_reg[VRF_BITS] && (rsp_def_err == ERR_CORR) &&
+                       !def_stuck_hit[FAMILY_V4];
+      record_ways[1] = cur_def_reg[VRF_BITS] && (rsp_def_err == ERR_CORR) &&
+                       !def_stuck_hit[FAMILY_V6];
+    end
+    stuck_way_pick = {WAYS{1'b0}};
+    stuck_way_pick[stuck_feed_way] = 1'b1;
+  end
+
+  assign record_valid = (state_reg == ST_WAIT) && (wait_reg == 3'd0) && rsp_ok && (|record_ways);
+
+  wtn_ecc_stuck #(
+      .NUM_BANKS   (NUM_BANKS),
+      .SET_BITS    (SET_BITS),
+      .WAYS        (WAYS),
+      .V4_BITS     (V4_BITS),
+      .V6_BITS     (V6_BITS),
+      .VRF_BITS    (VRF_BITS),
+      .NH_BITS     (NH_BITS),
+      .OVF_DEPTH   (OVF_DEPTH),
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .FBANK_BITS  (FBANK_BITS)
+  ) u_stuck (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (sweep_start || sweeping_reg),
+      .rpt_valid     (s7_rpt_valid),
+      .rpt_corr      (s7_rpt_corr),
+      .rpt_sets      (s7_rpt_sets),
+      .rpt_syn       (s7_rpt_syn),
+      .poison_hit    (poison_hit),
+      .def_rpt_valid (def_rpt_valid),
+      .def_rpt_vrf   (def_rpt_vrf),
+      .def_rpt_err   (def_rpt_err),
+      .def_rpt_syn   (def_rpt_syn),
+      .def_poison_hit(def_poison_hit),
+      .stuck_hit     (stuck_hit),
+      .def_stuck_hit (def_stuck_hit),
+      .record_valid  (record_valid),
+      .record_queue  (record_queue),
+      .record_set    (record_set),
+      .record_ways   (record_ways),
+      .issue         (handshake),
+      .s3_valid      (s3_valid),
+      .s3_search     (s3_search),
+      .s3_op         (s3_op),
+      .s3_mask       (s3_mask),
+      .s3_set        (s3_set),
+      .s3_raw        (s3_raw),
+      .s3_family     (s3_family),
+      .s3_vrf        (s3_vrf),
+      .feed_valid    (stuck_feed_valid),
+      .feed_bank     (stuck_feed_bank),
+      .feed_way      (stuck_feed_way),
+      .feed_set      (stuck_feed_set),
+      .feed_take     (stuck_take),
+      .add_valid     (|add_ways_reg),
+      .add_kind      (add_kind_reg),
+      .add_bank      (add_bank_reg),
+      .add_way       (add_way),
+      .add_set       (add_set_reg),
+      .add_taken     (add_taken),
+      .lost_push     (stuck_lost_push),
+      .lost_set      (stuck_lost_set),
+      .def_lost_push (stuck_def_lost_push),
+      .def_lost_key  (stuck_def_lost_key),
+      .list_lost     (list_lost),
+      .cnt_stuck     (cnt_stuck)
+  );
+
   // Control, with scrub and repair taking turns while both wait
   assign scrub_tick = (scrub_rate != 32'd0) && (scrub_timer_reg == 32'd0);
   assign scrub_issue = (state_reg == ST_SCRUB) && handshake;
   assign scrub_owed = (scrub_owed_reg != {OWED_BITS{1'b0}});
   assign check_feed = (|check_ways_reg) && !(|add_ways_reg) && (state_reg != ST_WAIT);
+  assign stuck_take = stuck_feed_valid && !(|add_ways_reg) && !(|check_ways_reg) &&
+                      (state_reg != ST_WAIT);
+  assign add_hold = (|add_ways_reg) && (add_kind_reg != FAULT_STUCK);
   assign repair_wanted = |queue_head_valid;
   assign sweep_start = (state_reg == ST_IDLE) && clear_pending_reg && !(|add_ways_reg);
-  assign repair_start  = (state_reg == ST_IDLE) && !clear_pending_reg && !(|add_ways_reg) &&
+  assign repair_start  = (state_reg == ST_IDLE) && !clear_pending_reg && !add_hold &&
                          repair_wanted && (!scrub_owed || scrub_last_reg);
   assign scrub_start   = (state_reg == ST_IDLE) && !clear_pending_reg && scrub_owed &&
                          !(repair_wanted && scrub_last_reg);
@@ -538,29 +675,30 @@ module wtn_ecc #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg         <= ST_SWEEP;
-      req_valid_reg     <= 1'b0;
-      req_last_reg      <= 1'b0;
-      req_op_reg        <= MOP_NOP;
-      sweep_set_reg     <= {SET_BITS{1'b0}};
-      sweep_initdef_reg <= 1'b1;
-      sweeping_reg      <= 1'b1;
-      init_done_reg     <= 1'b0;
-      tail_reg          <= 2'd0;
-      clear_pending_reg <= 1'b0;
-      cur_valid_reg     <= 1'b0;
+      state_reg                     <= ST_SWEEP;
+      req_valid_reg                 <= 1'b0;
+      req_last_reg                  <= 1'b0;
+      req_op_reg                    <= MOP_NOP;
+      sweep_set_reg                 <= {SET_BITS{1'b0}};
+      sweep_initdef_reg             <= 1'b1;
+      sweeping_reg                  <= 1'b1;
+      init_done_reg                 <= 1'b0;
+      tail_reg                      <= 2'd0;
+      clear_pending_reg             <= 1'b0;
+      cur_valid_reg                 <= 1'b0;
       {cur_is_def_reg, cur_def_reg} <= {(DEF_KEY_BITS + 1) {1'b0}};
-      recent_count_reg  <= 3'd0;
-      wait_reg          <= 3'd0;
-      last_queue_reg    <= {QUEUE_BITS{1'b0}};
-      add_ways_reg      <= {WAYS{1'b0}};
-      check_ways_reg    <= {WAYS{1'b0}};
-      scrub_timer_reg   <= 32'd0;
-      scrub_owed_reg    <= {OWED_BITS{1'b0}};
-      scrub_last_reg    <= 1'b0;
-      scrub_set_reg     <= {SET_BITS{1'b0}};
-      repair_reg        <= 1'b0;
-      scrub_pass_reg    <= 1'b0;
+      recent_count_reg              <= 3'd0;
+      wait_reg                      <= 3'd0;
+      last_queue_reg                <= {QUEUE_BITS{1'b0}};
+      add_ways_reg                  <= {WAYS{1'b0}};
+      add_kind_reg                  <= FAULT_UNCORR;
+      check_ways_reg                <= {WAYS{1'b0}};
+      scrub_timer_reg               <= 32'd0;
+      scrub_owed_reg                <= {OWED_BITS{1'b0}};
+      scrub_last_reg                <= 1'b0;
+      scrub_set_reg                 <= {SET_BITS{1'b0}};
+      repair_reg                    <= 1'b0;
+      scrub_pass_reg                <= 1'b0;
     end else begin
       repair_reg     <= 1'b0;
       scrub_pass_reg <= 1'b0;
@@ -582,14 +720,20 @@ module wtn_ecc #(
         end
       end
 
-      // Fault queue feed, one slot per cycle. A flush check fault waits
-      // while a repair read is out, whose end loads the feed itself.
+      // Fault queue feed, one slot per cycle. A flush check fault or a stuck
+      // slot waits while a repair read is out, whose end loads the feed itself.
       if (|add_ways_reg) begin
         add_ways_reg <= add_ways_reg & ~add_pick;
       end else if (check_feed) begin
         add_ways_reg <= check_ways_reg;
         add_bank_reg <= check_fault_bank_wide;
         add_set_reg  <= check_set_reg;
+        add_kind_reg <= FAULT_FLUSH;
+      end else if (stuck_take) begin
+        add_ways_reg <= stuck_way_pick;
+        add_bank_reg <= stuck_feed_bank;
+        add_set_reg  <= stuck_feed_set;
+        add_kind_reg <= FAULT_STUCK;
       end
 
       if (check_fault_valid) begin
@@ -706,12 +850,13 @@ module wtn_ecc #(
             req_last_reg  <= 1'b1;
             state_reg     <= ST_FINISH;
             add_bank_reg  <= cur_fault_bank;
+            add_kind_reg  <= FAULT_UNCORR;
 
             // With nothing to correct we still owe the scheduler a last op
             // to release the grant, so a NOP ends the transaction.
             req_op_reg    <= MOP_NOP;
             if (cur_is_def_reg) begin
-              if (rsp_ok && rsp_def_err == ERR_CORR) begin
+              if (rsp_ok && (|record_ways)) begin
                 req_op_reg <= MOP_DEF_WRITE;
               end
               if (rsp_ok && rsp_def_err == ERR_UNC) begin
@@ -719,7 +864,7 @@ module wtn_ecc #(
               end
               add_set_reg <= rsp_vrf_set;
             end else begin
-              if (rsp_ok && (|(rsp_corr & ~rsp_listed))) begin
+              if (rsp_ok && (|record_ways)) begin
                 req_op_reg <= MOP_WRITE_ROW;
               end
               if (rsp_ok) begin
@@ -780,7 +925,7 @@ module wtn_ecc #(
       fault_overflow_reg <= 1'b0;
       fault_lost_reg     <= {LOST_BITS{1'b0}};
     end else begin
-      report_dropped_reg <= (|queue_drop) || (|def_drop);
+      report_dropped_reg <= (|queue_drop) || (|def_drop) || (|lost_drop) || def_lost_drop;
       fault_overflow_reg <= add_lost;
       if ({1'b0, fault_lost_reg} + {{(LOST_BITS + 1 - LOST_STEP_BITS) {1'b0}}, lost_step} >
           {1'b0, {LOST_BITS{1'b1}}}) begin

@@ -1,10 +1,11 @@
 // Fault queue and known-poison list
 //
-// Uncorrectable slots found by repair are added one at a time. The fault queue
-// keeps each location once while queued, and a location enters the poison
-// list only once the fault queue holds it. Poison entries are looked up for
-// every error report and are removed by a write snooped at cycle 3 that
-// re-encodes the slot or rewrites the default entry.
+// Faulty slots are added one at a time with their kind. The fault queue keeps
+// each location once while queued, and an uncorrectable or flush-check slot
+// enters the poison list only once the fault queue holds it. Stuck slots are
+// listed outside, in wtn_ecc_stuck. Poison entries are looked up for every
+// error report and are removed by a write snooped at cycle 3 that re-encodes
+// the slot or rewrites the default entry.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ecc_fault #(
@@ -26,12 +27,15 @@ module wtn_ecc_fault #(
     add_bank,
     add_way,
     add_set,
+    add_kind,
     add_lost,
+    add_taken,
     fault_pop,
     head_valid,
     head_bank,
     head_way,
     head_set,
+    head_kind,
     fault_count,
     fault_full,
     poison_full,
@@ -63,12 +67,15 @@ module wtn_ecc_fault #(
   input [FBANK_BITS-1:0] add_bank;
   input [WAY_BITS-1:0] add_way;
   input [SET_BITS-1:0] add_set;
+  input [FAULT_KIND_BITS-1:0] add_kind;
   output add_lost;
+  output add_taken;
   input fault_pop;
   output head_valid;
   output [FBANK_BITS-1:0] head_bank;
   output [WAY_BITS-1:0] head_way;
   output [SET_BITS-1:0] head_set;
+  output [FAULT_KIND_BITS-1:0] head_kind;
   output [FAULT_COUNT_BITS-1:0] fault_count;
   output fault_full;
   output poison_full;
@@ -87,6 +94,8 @@ module wtn_ecc_fault #(
 
   reg [FAULT_DEPTH*LOC_BITS-1:0] fault_reg;
   reg [FAULT_DEPTH*LOC_BITS-1:0] fault_next;
+  reg [FAULT_DEPTH*FAULT_KIND_BITS-1:0] kind_reg;
+  reg [FAULT_DEPTH*FAULT_KIND_BITS-1:0] kind_next;
   reg [FAULT_COUNT_BITS-1:0] count_reg;
   reg [FAULT_COUNT_BITS-1:0] count_next;
   reg [FAULT_COUNT_BITS-1:0] write_index;
@@ -126,6 +135,7 @@ module wtn_ecc_fault #(
   assign head_bank       = fault_reg[BANK_LSB+:FBANK_BITS];
   assign head_way        = fault_reg[WAY_LSB+:WAY_BITS];
   assign head_set        = fault_reg[0+:SET_BITS];
+  assign head_kind       = kind_reg[0+:FAULT_KIND_BITS];
   assign fault_count     = count_reg;
   assign fault_full      = (count_reg == FAULT_DEPTH[FAULT_COUNT_BITS-1:0]);
   assign poison_full     = &poison_valid_reg;
@@ -155,19 +165,24 @@ module wtn_ecc_fault #(
   assign fault_push  = add_valid && !fault_dup && (!fault_full || popping);
   assign add_lost    = add_valid && !fault_dup && fault_full && !popping;
   assign fault_taken = add_valid && (fault_dup || fault_push);
+  assign add_taken   = fault_taken;
 
   // Fault queue shifts towards the head
   always @* begin
     fault_next = fault_reg;
+    kind_next  = kind_reg;
     for (entry = 0; entry < FAULT_DEPTH - 1; entry = entry + 1) begin
       if (popping) begin
         fault_next[entry*LOC_BITS+:LOC_BITS] = fault_reg[(entry+1)*LOC_BITS+:LOC_BITS];
+        kind_next[entry*FAULT_KIND_BITS+:FAULT_KIND_BITS] =
+            kind_reg[(entry+1)*FAULT_KIND_BITS+:FAULT_KIND_BITS];
       end
     end
     write_index = popping ? count_reg - 1'b1 : count_reg;
     for (entry = 0; entry < FAULT_DEPTH; entry = entry + 1) begin
       if (fault_push && entry[FAULT_COUNT_BITS-1:0] == write_index) begin
         fault_next[entry*LOC_BITS+:LOC_BITS] = add_loc;
+        kind_next[entry*FAULT_KIND_BITS+:FAULT_KIND_BITS] = add_kind;
       end
     end
     count_next = count_reg;
@@ -202,7 +217,7 @@ module wtn_ecc_fault #(
     end
   end
 
-  // Poison list insert at the lowest free entry
+  // Poison list insert at the lowest free entry, stuck slots excepted
   always @* begin
     poison_dup = 1'b0;
     for (insert_entry = 0; insert_entry < POISON_DEPTH; insert_entry = insert_entry + 1) begin
@@ -220,7 +235,8 @@ module wtn_ecc_fault #(
     poison_next = poison_reg;
     poison_valid_next = poison_valid_reg & ~poison_remove;
     for (insert_entry = 0; insert_entry < POISON_DEPTH; insert_entry = insert_entry + 1) begin
-      if (fault_taken && !poison_dup && poison_free_pick[insert_entry]) begin
+      if (fault_taken && add_kind != FAULT_STUCK && !poison_dup &&
+          poison_free_pick[insert_entry]) begin
         poison_next[insert_entry*LOC_BITS+:LOC_BITS] = add_loc;
         poison_valid_next[insert_entry] = 1'b1;
       end
@@ -272,6 +288,7 @@ module wtn_ecc_fault #(
 
   always @(posedge clk) begin
     fault_reg  <= fault_next;
+    kind_reg   <= kind_next;
     poison_reg <= poison_next;
   end
 

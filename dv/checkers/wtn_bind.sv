@@ -139,6 +139,34 @@ bind wtn_ecc_fault wtn_ecc_fault_chk #(
     .POISON_ENTRIES(POISON_DEPTH)
 ) u_fault_chk (.*);
 
+bind wtn_ecc_stuck wtn_ecc_stuck_chk #(
+    .NUM_BANKS (NUM_BANKS),
+    .SET_BITS  (SET_BITS),
+    .WAY_W     (WAY_BITS),
+    .FBANK_BITS(FBANK_BITS),
+    .RECENT    (RECENT_DEPTH),
+    .LISTS     (STUCK_DEPTH),
+    .STATE_BITS(STATE_BITS),
+    .KIND_STUCK(FAULT_STUCK)
+) u_stuck_chk (.*);
+
+bind wtn_ecc wtn_ecc_list_chk #(
+    .NUM_BANKS (NUM_BANKS),
+    .SET_BITS  (SET_BITS),
+    .WAY_BITS  (WAY_BITS),
+    .FBANK_BITS(FBANK_BITS),
+    .LISTS     (STUCK_DEPTH),
+    .POISONS   (POISON_DEPTH)
+) u_list_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .poison_reg      (u_fault.poison_reg),
+    .poison_valid_reg(u_fault.poison_valid_reg),
+    .list_valid_reg  (u_stuck.list_valid_reg),
+    .list_set_reg    (u_stuck.list_set_reg),
+    .list_way_reg    (u_stuck.list_way_reg)
+);
+
 // Test plan cover points
 bind wtn_top wtn_cover_top_chk #(
     .NUM_BANKS   (NUM_BANKS),

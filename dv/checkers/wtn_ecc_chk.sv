@@ -1,4 +1,4 @@
-// wtn_ecc checkers: handshake, repair response, scrub ticks, default reports, queues
+// wtn_ecc checkers: handshake, repair response, scrub ticks, default reports, queues, stuck slots
 module wtn_ecc_chk #(
     parameter NUM_BANKS    = 16,
     parameter SET_BITS     = 12,
@@ -40,9 +40,15 @@ module wtn_ecc_chk #(
     input logic [         1:0] def_push,
     input logic [         1:0] def_dup,
     input logic [         1:0] def_drop,
+    input logic                stuck_def_lost_push,
+    input logic                def_lost_dup,
+    input logic                def_lost_drop,
     input logic                check_fault_valid,
     input logic [    WAYS-1:0] check_ways_reg,
-    input logic                check_feed
+    input logic                check_feed,
+    input logic [    WAYS-1:0] add_ways_reg,
+    input logic [         1:0] add_kind_reg,
+    input logic                stuck_take
 );
 
   `include "wtn_defs.vh"
@@ -96,15 +102,18 @@ module wtn_ecc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     repair_start && scrub_owed_reg != 4'd0 |-> scrub_last_reg);
 
-  // No default report is lost while its queue has room
-  logic [$clog2(REPAIR_DEPTH+3)-1:0] def_level_reg;
+  // No default report is lost while its queue has room. A repeat that the
+  // fault queue or its stuck list did not take is pushed ahead of the reports.
+  logic [$clog2(REPAIR_DEPTH+4)-1:0] def_level_reg;
   logic [1:0] def_taken;
-  logic [$clog2(REPAIR_DEPTH+3)-1:0] def_room_v4;
-  logic [$clog2(REPAIR_DEPTH+3)-1:0] def_room_v6;
+  logic def_lost_taken;
+  logic [$clog2(REPAIR_DEPTH+4)-1:0] def_room_v4;
+  logic [$clog2(REPAIR_DEPTH+4)-1:0] def_room_v6;
 
-  assign def_taken   = def_push & ~def_dup & ~def_drop;
-  assign def_room_v4 = def_level_reg - queue_pop[DEF_QUEUE];
-  assign def_room_v6 = def_room_v4 + def_taken[FAMILY_V4];
+  assign def_taken      = def_push & ~def_dup & ~def_drop;
+  assign def_lost_taken = stuck_def_lost_push && !def_lost_dup && !def_lost_drop;
+  assign def_room_v4    = def_level_reg - queue_pop[DEF_QUEUE] + def_lost_taken;
+  assign def_room_v6    = def_room_v4 + def_taken[FAMILY_V4];
 
   always_ff @(posedge clk) begin
     if (!rst_n || sweep_start) def_level_reg <= '0;
@@ -182,6 +191,18 @@ module wtn_ecc_chk #(
 
   fault_count_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fault_count <= FAULT_DEPTH);
+
+  // A stuck slot taken from wtn_ecc_stuck is offered to the fault queue alone
+  // in the next cycle
+  stuck_offered_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stuck_take |=> add_kind_reg == FAULT_STUCK && $onehot(
+      add_ways_reg
+  ));
+
+  stuck_offered_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    add_kind_reg == FAULT_STUCK && (|add_ways_reg) |=> !(|add_ways_reg));
 
 endmodule
 
@@ -262,5 +283,276 @@ module wtn_ecc_fault_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) poison_distinct(
       poison_reg, poison_valid_reg
   ));
+
+endmodule
+
+module wtn_ecc_stuck_chk #(
+    parameter NUM_BANKS  = 16,
+    parameter SET_BITS   = 12,
+    parameter WAY_W      = 2,
+    parameter FBANK_BITS = 5,
+    parameter RECENT     = 2,
+    parameter LISTS      = 2,
+    parameter STATE_BITS = 3,
+    parameter KIND_STUCK = 1,
+    parameter REPORT_LAG = 4
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       clear,
+    input logic [(NUM_BANKS+1)*RECENT*STATE_BITS-1:0] rec_state_reg,
+    input logic [  (NUM_BANKS+1)*RECENT*SET_BITS-1:0] rec_set_reg,
+    input logic [     (NUM_BANKS+1)*RECENT*WAY_W-1:0] rec_way_reg,
+    input logic [            (NUM_BANKS+1)*LISTS-1:0] list_valid_reg,
+    input logic [   (NUM_BANKS+1)*LISTS*SET_BITS-1:0] list_set_reg,
+    input logic [      (NUM_BANKS+1)*LISTS*WAY_W-1:0] list_way_reg,
+    input logic                                       issue,
+    input logic                                       own_write,
+    input logic                                       arm,
+    input logic [                     REPORT_LAG-1:0] arm_reg,
+    input logic                                       record_valid,
+    input logic                                       insert_valid,
+    input logic                                       feed_valid,
+    input logic                                       feed_take,
+    input logic                                       add_valid,
+    input logic [                                1:0] add_kind,
+    input logic [                     FBANK_BITS-1:0] add_bank,
+    input logic [                          WAY_W-1:0] add_way,
+    input logic [                       SET_BITS-1:0] add_set,
+    input logic                                       add_taken,
+    input logic                                       cnt_stuck
+);
+
+  localparam int QUEUES = NUM_BANKS + 1;
+  localparam int DEF_QUEUE = NUM_BANKS;
+  localparam int ISSUE_TO_ACCESS = 3;
+  localparam logic [STATE_BITS-1:0] REC_FREE = 3'd0;
+  localparam logic [STATE_BITS-1:0] REC_WAIT = 3'd1;
+  localparam logic [STATE_BITS-1:0] REC_ARMED = 3'd2;
+  localparam logic [STATE_BITS-1:0] REC_PENDING = 3'd3;
+  localparam logic [STATE_BITS-1:0] REC_OFFERED = 3'd4;
+
+  function automatic logic [STATE_BITS-1:0] state_of(int queue, int entry);
+    return rec_state_reg[(queue*RECENT+entry)*STATE_BITS+:STATE_BITS];
+  endfunction
+
+  function automatic logic [SET_BITS+WAY_W-1:0] entry_slot(int queue, int entry);
+    return {
+      rec_way_reg[(queue*RECENT+entry)*WAY_W+:WAY_W],
+      rec_set_reg[(queue*RECENT+entry)*SET_BITS+:SET_BITS]
+    };
+  endfunction
+
+  function automatic logic [SET_BITS+WAY_W-1:0] list_slot(int queue, int slot);
+    return {
+      list_way_reg[(queue*LISTS+slot)*WAY_W+:WAY_W],
+      list_set_reg[(queue*LISTS+slot)*SET_BITS+:SET_BITS]
+    };
+  endfunction
+
+  // Fault queue location {bank, way, set} of a slot of a queue
+  function automatic logic [FBANK_BITS+WAY_W+SET_BITS-1:0] fault_loc(
+      int queue, logic [SET_BITS+WAY_W-1:0] slot);
+    logic [WAY_W-1:0] way = slot[SET_BITS+:WAY_W];
+    if (queue == DEF_QUEUE) begin
+      return {FBANK_BITS'(NUM_BANKS + int'(way[0])), WAY_W'(0), slot[SET_BITS-1:0]};
+    end
+    return {FBANK_BITS'(queue), way, slot[SET_BITS-1:0]};
+  endfunction
+
+  function automatic int offered_count();
+    int count = 0;
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      for (int entry = 0; entry < RECENT; entry++) begin
+        if (state_of(queue, entry) == REC_OFFERED) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic bit waiting_any();
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      for (int entry = 0; entry < RECENT; entry++) begin
+        if (state_of(queue, entry) == REC_WAIT) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The offered slot is the one at the fault queue port, and its list has
+  // room for it
+  function automatic bit offered_matches();
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      for (int entry = 0; entry < RECENT; entry++) begin
+        if (state_of(
+                queue, entry
+            ) == REC_OFFERED && fault_loc(
+                queue, entry_slot(queue, entry)
+            ) != {add_bank, add_way, add_set}) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit offered_has_room();
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      for (int entry = 0; entry < RECENT; entry++) begin
+        if (state_of(queue, entry) == REC_OFFERED) begin
+          bit room = 1'b0;
+          for (int slot = 0; slot < LISTS; slot++) begin
+            if (!list_valid_reg[queue*LISTS+slot] || list_slot(
+                    queue, slot
+                ) == entry_slot(
+                    queue, entry
+                )) begin
+              room = 1'b1;
+            end
+          end
+          if (!room) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  wire stuck_result = add_valid && add_kind == KIND_STUCK;
+
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
+    // A queue remembers and lists each slot once
+    for (genvar first = 0; first < RECENT; first++) begin : g_recent
+      for (genvar second = first + 1; second < RECENT; second++) begin : g_pair
+        recent_unique :
+        assert property (@(posedge clk) disable iff (!rst_n) state_of(
+            queue, first
+        ) != REC_FREE && state_of(
+            queue, second
+        ) != REC_FREE |-> entry_slot(
+            queue, first
+        ) != entry_slot(
+            queue, second
+        ));
+      end
+    end
+
+    for (genvar first = 0; first < LISTS; first++) begin : g_list
+      for (genvar second = first + 1; second < LISTS; second++) begin : g_pair
+        list_unique :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          list_valid_reg[queue*LISTS+first] && list_valid_reg[queue*LISTS+second]
+          |-> list_slot(
+            queue, first
+        ) != list_slot(
+            queue, second
+        ));
+      end
+    end
+
+    // A remembered slot is armed only by the arm pulse, and only an armed
+    // slot can repeat. Moves of entries by a record are left out.
+    for (genvar entry = 0; entry < RECENT; entry++) begin : g_entry
+      armed_by_pulse :
+      assert property (@(posedge clk) disable iff (!rst_n) !$past(
+          insert_valid
+      ) && $past(
+          state_of(queue, entry)
+      ) == REC_WAIT && state_of(
+          queue, entry
+      ) == REC_ARMED |-> $past(
+          arm
+      ));
+
+      repeat_only_armed :
+      assert property (@(posedge clk) disable iff (!rst_n) !$past(
+          insert_valid
+      ) && state_of(
+          queue, entry
+      ) == REC_PENDING && $past(
+          state_of(queue, entry)
+      ) != REC_PENDING |-> $past(
+          state_of(queue, entry)
+      ) == REC_ARMED);
+    end
+  end
+
+  // A slot accesses the RAM in cycle 3 and reports in cycle 7, so our write
+  // is the cycle-3 slot three cycles after our issue, the pulse that arms its
+  // slots comes four cycles after that, and the next repair is recorded only
+  // after it
+  own_write_is_ours :
+  assert property (@(posedge clk) disable iff (!rst_n) own_write |-> $past(issue, ISSUE_TO_ACCESS));
+
+  arm_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) arm |-> $past(own_write, REPORT_LAG));
+
+  record_after_arm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_valid |-> !waiting_any() && arm_reg == '0 && !insert_valid);
+
+  // One slot at a time is offered, and its result comes in the next cycle
+  offered_single :
+  assert property (@(posedge clk) disable iff (!rst_n) offered_count() <= 1);
+
+  offer_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) offered_count() != 0 |-> stuck_result);
+
+  offer_location :
+  assert property (@(posedge clk) disable iff (!rst_n) stuck_result |-> offered_matches());
+
+  offer_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n) stuck_result |-> offered_has_room());
+
+  take_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    feed_valid && feed_take && !clear |=> stuck_result);
+
+  // A slot is counted only when the fault queue took it as stuck
+  stuck_counted_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_stuck |-> $past(
+      stuck_result && add_taken
+  ));
+
+endmodule
+
+// Stuck lists against the known-poison list, across the two submodules
+module wtn_ecc_list_chk #(
+    parameter NUM_BANKS  = 16,
+    parameter SET_BITS   = 12,
+    parameter WAY_BITS   = 2,
+    parameter FBANK_BITS = 5,
+    parameter LISTS      = 2,
+    parameter POISONS    = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [POISONS*(FBANK_BITS+WAY_BITS+SET_BITS)-1:0] poison_reg,
+    input logic [POISONS-1:0] poison_valid_reg,
+    input logic [(NUM_BANKS+1)*LISTS-1:0] list_valid_reg,
+    input logic [(NUM_BANKS+1)*LISTS*SET_BITS-1:0] list_set_reg,
+    input logic [(NUM_BANKS+1)*LISTS*WAY_BITS-1:0] list_way_reg
+);
+
+  localparam int LOC_BITS = FBANK_BITS + WAY_BITS + SET_BITS;
+
+  function automatic bit listed_and_poisoned();
+    for (int queue = 0; queue <= NUM_BANKS; queue++) begin
+      for (int slot = 0; slot < LISTS; slot++) begin
+        logic [WAY_BITS-1:0] way = list_way_reg[(queue*LISTS+slot)*WAY_BITS+:WAY_BITS];
+        logic [SET_BITS-1:0] set = list_set_reg[(queue*LISTS+slot)*SET_BITS+:SET_BITS];
+        logic [LOC_BITS-1:0] loc = queue == NUM_BANKS ?
+            {FBANK_BITS'(NUM_BANKS + int'(way[0])), WAY_BITS'(0), set} :
+            {FBANK_BITS'(queue), way, set};
+        if (!list_valid_reg[queue*LISTS+slot]) continue;
+        for (int entry = 0; entry < POISONS; entry++) begin
+          if (poison_valid_reg[entry] && poison_reg[entry*LOC_BITS+:LOC_BITS] == loc) return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  listed_never_poisoned :
+  assert property (@(posedge clk) disable iff (!rst_n) !listed_and_poisoned());
 
 endmodule

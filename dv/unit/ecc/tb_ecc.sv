@@ -25,6 +25,7 @@ module tb_ecc #(
   typedef struct {
     bit valid;
     bit search;
+    int issue;
     bit [AGENT_BITS-1:0] agent;
     bit [MOP_BITS-1:0] op;
     bit last;
@@ -36,9 +37,11 @@ module tb_ecc #(
     logic [NUM_BANKS-1:0] rpt_valid;
     logic [NUM_BANKS*WAYS-1:0] rpt_corr;
     logic [NUM_BANKS*WAYS-1:0] rpt_unc;
+    logic [NUM_BANKS*WAYS*SYN_BITS-1:0] rpt_syn;
     bit [1:0] def_rpt_valid;
     bit [VRF_BITS-1:0] def_rpt_vrf;
     bit [3:0] def_rpt_err;
+    bit [2*DEF_SYN_BITS-1:0] def_rpt_syn;
     logic [MR_BITS-1:0] rsp;
   } slot_t;
 
@@ -59,9 +62,11 @@ module tb_ecc #(
   logic [NUM_BANKS*WAYS-1:0] s7_rpt_corr;
   logic [NUM_BANKS*WAYS-1:0] s7_rpt_unc;
   logic [NUM_BANKS*SET_BITS-1:0] s7_rpt_sets;
+  logic [NUM_BANKS*WAYS*SYN_BITS-1:0] s7_rpt_syn;
   logic [1:0] def_rpt_valid;
   logic [VRF_BITS-1:0] def_rpt_vrf;
   logic [3:0] def_rpt_err;
+  logic [2*DEF_SYN_BITS-1:0] def_rpt_syn;
   logic s3_valid;
   logic s3_search;
   logic [MOP_BITS-1:0] s3_op;
@@ -83,6 +88,7 @@ module tb_ecc #(
   logic [4:0] fault_bank;
   logic [7:0] fault_way;
   logic [15:0] fault_set;
+  logic [FAULT_KIND_BITS-1:0] fault_kind;
   logic [4:0] fault_count;
   logic [15:0] fault_lost;
   logic fault_overflow;
@@ -90,6 +96,7 @@ module tb_ecc #(
   logic cnt_dropped;
   logic cnt_scrub_pass;
   logic cnt_repair;
+  logic cnt_stuck;
 
   wtn_ecc #(
       .NUM_BANKS   (NUM_BANKS),
@@ -116,9 +123,11 @@ module tb_ecc #(
       .s7_rpt_corr   (s7_rpt_corr),
       .s7_rpt_unc    (s7_rpt_unc),
       .s7_rpt_sets   (s7_rpt_sets),
+      .s7_rpt_syn    (s7_rpt_syn),
       .def_rpt_valid (def_rpt_valid),
       .def_rpt_vrf   (def_rpt_vrf),
       .def_rpt_err   (def_rpt_err),
+      .def_rpt_syn   (def_rpt_syn),
       .check_fault_valid(check_fault_valid),
       .check_fault_bank (check_fault_bank),
       .check_fault_set  (check_fault_set),
@@ -140,13 +149,15 @@ module tb_ecc #(
       .fault_bank    (fault_bank),
       .fault_way     (fault_way),
       .fault_set     (fault_set),
+      .fault_kind    (fault_kind),
       .fault_count   (fault_count),
       .fault_lost    (fault_lost),
       .fault_overflow(fault_overflow),
       .report_dropped(report_dropped),
       .cnt_dropped   (cnt_dropped),
       .cnt_scrub_pass(cnt_scrub_pass),
-      .cnt_repair    (cnt_repair)
+      .cnt_repair    (cnt_repair),
+      .cnt_stuck     (cnt_stuck)
   );
 
   // Memory model
@@ -169,9 +180,62 @@ module tb_ecc #(
   int repair_writes[string];
   int first_report[string];
 
-  // Slots that stay correctable after every write, and those in the poison list
-  bit stuck[string];
+  // Slots in the poison list
   bit listed[string];
+
+  // Hamming syndrome of each slot and default entry, reported with a
+  // correctable error. A write of a healthy slot moves it on, so a later flip
+  // never names the bit that repair last corrected by chance.
+  bit [SYN_BITS-1:0] mem_syn[NUM_BANKS][SETS][WAYS];
+  bit [DEF_SYN_BITS-1:0] def_syn[2][VRFS];
+
+  // Stuck slots by slot id, each with the syndrome of its stuck bit. A stuck
+  // slot reads correctable with that syndrome after every write.
+  localparam int DEF_QUEUE = NUM_BANKS;
+  localparam int DEF_ID_BASE = NUM_BANKS * SETS * WAYS;
+  bit [SYN_BITS-1:0] stuck[int];
+
+  // Slots we expect in the stuck lists, with their listed syndrome
+  bit [SYN_BITS-1:0] stuck_listed[int];
+
+  // Model of the stuck-slot rule: the last RECENT_DEPTH corrected slots of
+  // each repair queue with the issue cycle of the repair write and the
+  // syndrome it corrected, forgotten on an update. Every correctable report
+  // is classed against it when it reaches the ecc agent in cycle 7.
+  int model_repair[int];
+  bit [SYN_BITS-1:0] model_syn[int];
+  int model_recent[NUM_BANKS+1][$];
+  int seen_repeat[int];
+  int seen_flight[int];
+  int seen_ignored[int];
+  int last_write[int];
+  int stuck_events = 0;
+  int repair_count[int];
+  int repair_read_count[int];
+
+  // Probe search of one row at a set offset from its repair write
+  bit probe_on = 1'b0;
+  int probe_bank = 0;
+  int probe_set = 0;
+  int probe_offset = 0;
+  int probe_read = -1;
+  int probe_search = -1;
+
+  function automatic int slot_id(int bank, int set, int way);
+    return (bank * SETS + set) * WAYS + way;
+  endfunction
+
+  function automatic int def_id(int family, int vrf);
+    return DEF_ID_BASE + family * VRFS + vrf;
+  endfunction
+
+  function automatic int queue_of(int id);
+    return id >= DEF_ID_BASE ? DEF_QUEUE : id / (SETS * WAYS);
+  endfunction
+
+  function automatic int count_of(ref int counts[int], input int id);
+    return counts.exists(id) ? counts[id] : 0;
+  endfunction
 
   function automatic string way_key(int bank, int set, int way);
     return $sformatf("bank %0d set %0d way %0d", bank, set, way);
@@ -275,9 +339,11 @@ module tb_ecc #(
     s7_rpt_corr = pipe[7].rpt_corr;
     s7_rpt_unc = pipe[7].rpt_unc;
     s7_rpt_sets = pipe[7].sets;
+    s7_rpt_syn = pipe[7].rpt_syn;
     def_rpt_valid = pipe[7].valid ? pipe[7].def_rpt_valid : 2'b00;
     def_rpt_vrf = pipe[7].def_rpt_vrf;
     def_rpt_err = pipe[7].def_rpt_err;
+    def_rpt_syn = pipe[7].def_rpt_syn;
   end
 
   // Read one bank row into the report and the response
@@ -289,25 +355,73 @@ module tb_ecc #(
       slot.rsp[position+MR_WAY_ERR_LSB+:2] = mem_err[bank][set][way];
       slot.rpt_corr[bank*WAYS+way] = (mem_err[bank][set][way] == ERR_CORR);
       slot.rpt_unc[bank*WAYS+way] = (mem_err[bank][set][way] == ERR_UNC);
+
+      // The syndrome means nothing without a correctable error, so it is random then
+      slot.rpt_syn[(bank*WAYS+way)*SYN_BITS+:SYN_BITS] =
+          mem_err[bank][set][way] == ERR_CORR ? mem_syn[bank][set][way] : SYN_BITS'($urandom);
+      if (mem_err[bank][set][way] != ERR_NONE && !listed_bit(
+              slot_id(bank, set, way), mem_syn[bank][set][way]
+          ) && !first_report.exists(row_key(bank, set))) begin
+        first_report[row_key(bank, set)] = cycle + 4;
+      end
     end
     slot.rsp[MR_READ_LSB+bank] = 1'b1;
     slot.rpt_valid[bank] = |(slot.rpt_corr[bank*WAYS+:WAYS] | slot.rpt_unc[bank*WAYS+:WAYS]);
     slot.sets[bank*SET_BITS+:SET_BITS] = set[SET_BITS-1:0];
-    if (slot.rpt_valid[bank] && !first_report.exists(row_key(bank, set))) begin
-      first_report[row_key(bank, set)] = cycle + 4;
-    end
   endtask
+
+  // A correctable report of a listed slot that names its listed bit
+  function automatic bit listed_bit(int id, bit [SYN_BITS-1:0] syn);
+    int bank;
+    int set;
+    int way;
+    if (!stuck_listed.exists(id) || stuck_listed[id] != syn) return 1'b0;
+    if (id >= DEF_ID_BASE) begin
+      return def_err[(id-DEF_ID_BASE)/VRFS][(id-DEF_ID_BASE)%VRFS] == ERR_CORR;
+    end
+    bank = id / (SETS * WAYS);
+    set  = (id / WAYS) % SETS;
+    way  = id % WAYS;
+    return mem_err[bank][set][way] == ERR_CORR;
+  endfunction
 
   task automatic read_default(inout slot_t slot, input int family, input int vrf);
     slot.rsp[MR_DEF_VALID] = def_valid[family][vrf];
     slot.rsp[MR_DEF_NH_LSB+:NH_BITS] = def_nh[family][vrf];
     slot.rsp[MR_DEF_ERR_LSB+:2] = def_err[family][vrf];
     slot.def_rpt_vrf = vrf[VRF_BITS-1:0];
+    slot.def_rpt_syn[family*DEF_SYN_BITS+:DEF_SYN_BITS] =
+        def_err[family][vrf] == ERR_CORR ? def_syn[family][vrf] : DEF_SYN_BITS'($urandom);
     if (def_err[family][vrf] != ERR_NONE) begin
       slot.def_rpt_valid[family] = 1'b1;
       slot.def_rpt_err[family*2+:2] = def_err[family][vrf];
-      if (!first_report.exists(def_key(family, vrf)))
+      if (!first_report.exists(def_key(family, vrf)) && !listed_bit(
+              def_id(family, vrf), SYN_BITS'(def_syn[family][vrf])
+          ))
         first_report[def_key(family, vrf)] = cycle + 4;
+    end
+  endtask
+
+  // A slot written with fresh check bits: a stuck bit shows again at once
+  task automatic written(int bank, int set, int way);
+    int id = slot_id(bank, set, way);
+    if (stuck.exists(id)) begin
+      mem_err[bank][set][way] = ERR_CORR;
+      mem_syn[bank][set][way] = stuck[id];
+    end else begin
+      mem_err[bank][set][way] = ERR_NONE;
+      mem_syn[bank][set][way] = mem_syn[bank][set][way] + 1'b1;
+    end
+  endtask
+
+  task automatic def_written(int family, int vrf);
+    int id = def_id(family, vrf);
+    if (stuck.exists(id)) begin
+      def_err[family][vrf] = ERR_CORR;
+      def_syn[family][vrf] = DEF_SYN_BITS'(stuck[id]);
+    end else begin
+      def_err[family][vrf] = ERR_NONE;
+      def_syn[family][vrf] = def_syn[family][vrf] + 1'b1;
     end
   endtask
 
@@ -339,14 +453,14 @@ module tb_ecc #(
           for (int way = 0; way < WAYS; way++) begin
             mem_data[bank][set][way]  = '0;
             mem_check[bank][set][way] = '0;
-            mem_err[bank][set][way]   = ERR_NONE;
+            written(bank, set, way);
           end
         end
         if (slot.data[MQ_INITDEF_LSB] && set < VRFS) begin
           for (int family = 0; family < 2; family++) begin
             def_valid[family][set] = 1'b0;
             def_nh[family][set] = '0;
-            def_err[family][set] = ERR_NONE;
+            def_written(family, set);
             first_report.delete(def_key(family, set));
           end
         end
@@ -377,7 +491,9 @@ module tb_ecc #(
                 "old_valid of %s way %0d", row_key(bank, set), way));
           if (slot.data[MQ_RAW_LSB+way]) begin
             check(
-                (mem_err[bank][set][way] == ERR_UNC || listed.exists(way_key(bank, set, way))) &&
+                (slot.agent != AGENT_ECC || mem_err[bank][set][way] == ERR_UNC ||
+                 listed.exists(way_key(bank, set, way)) ||
+                 listed_bit(slot_id(bank, set, way), mem_syn[bank][set][way])) &&
                   word === {mem_check[bank][set][way], mem_data[bank][set][way]},
                 $sformatf(
                 "raw write of %s way %0d is not the poisoned word", row_key(bank, set), way));
@@ -392,10 +508,13 @@ module tb_ecc #(
             if (slot.agent != AGENT_ECC) first_report.delete(row_key(bank, set));
             mem_data[bank][set][way]  = word[63:0];
             mem_check[bank][set][way] = '0;
-            mem_err[bank][set][way]   = stuck.exists(way_key(bank, set, way)) ? ERR_CORR : ERR_NONE;
+            written(bank, set, way);
             listed.delete(way_key(bank, set, way));
           end
         end
+
+        // Reads between the repair's issue and its write found the old row
+        if (slot.agent == AGENT_ECC) first_report.delete(row_key(bank, set));
       end
       MOP_DEF_READ: begin
         read_default(slot, slot.data[MQ_FAMILY_LSB], int'(slot.data[MQ_VRF_LSB+:VRF_BITS]));
@@ -412,11 +531,131 @@ module tb_ecc #(
         end
         def_valid[family][vrf] = slot.data[MQ_EVALID_LSB];
         def_nh[family][vrf] = slot.data[MQ_NH_LSB+:NH_BITS];
-        def_err[family][vrf] = ERR_NONE;
-        if (slot.agent != AGENT_ECC) first_report.delete(def_key(family, vrf));
+        def_written(family, vrf);
+        first_report.delete(def_key(family, vrf));
       end
       default: ;
     endcase
+  endtask
+
+  // Stuck-slot model
+  task automatic model_forget(int id);
+    int queue = queue_of(id);
+    model_repair.delete(id);
+    stuck_listed.delete(id);
+    for (int index = 0; index < model_recent[queue].size(); index++) begin
+      if (model_recent[queue][index] == id) begin
+        model_recent[queue].delete(index);
+        break;
+      end
+    end
+  endtask
+
+  task automatic model_repaired(int id, bit [SYN_BITS-1:0] syn);
+    int queue = queue_of(id);
+    bit listed_now = stuck_listed.exists(id);
+    bit [SYN_BITS-1:0] listed_syn = listed_now ? stuck_listed[id] : '0;
+    model_forget(id);
+    if (listed_now) stuck_listed[id] = listed_syn;
+    model_repair[id] = cycle;
+    model_syn[id] = syn;
+    model_recent[queue].push_back(id);
+    if (model_recent[queue].size() > RECENT_DEPTH) begin
+      model_repair.delete(model_recent[queue][0]);
+      void'(model_recent[queue].pop_front());
+    end
+  endtask
+
+  // Repair writes of correctable slots are remembered, and every other write
+  // that gives a slot fresh check bits is an update
+  task automatic model_issue(slot_t slot);
+    int bank = 0;
+    int set;
+    int family;
+    int vrf;
+    int id;
+    for (int index = 0; index < NUM_BANKS; index++) begin
+      if (slot.data[MQ_MASK_LSB+index]) bank = index;
+    end
+    case (slot.op)
+      MOP_READ_SETS: begin
+        set = int'(slot.data[MQ_SETS_LSB+bank*SET_BITS+:SET_BITS]);
+        id = slot_id(bank, set, 0);
+        if (slot.agent == AGENT_ECC && !slot.last) begin
+          repair_read_count[id] = count_of(repair_read_count, id) + 1;
+        end
+      end
+      MOP_WRITE_ROW: begin
+        set = int'(slot.data[MQ_SETS_LSB+bank*SET_BITS+:SET_BITS]);
+        id = slot_id(bank, set, 0);
+        if (slot.agent == AGENT_ECC) begin
+          last_write[id] = cycle;
+          repair_count[id] = count_of(repair_count, id) + 1;
+        end
+        for (int way = 0; way < WAYS; way++) begin
+          id = slot_id(bank, set, way);
+          if (slot.data[MQ_RAW_LSB+way]) continue;
+          if (slot.agent != AGENT_ECC) model_forget(id);
+          else if (mem_err[bank][set][way] == ERR_CORR &&
+                   !listed_bit(id, mem_syn[bank][set][way]))
+            model_repaired(id, mem_syn[bank][set][way]);
+        end
+      end
+      MOP_INIT_ROW: begin
+        set = int'(slot.data[MQ_SETS_LSB+:SET_BITS]);
+        for (int index = 0; index < NUM_BANKS; index++) begin
+          for (int way = 0; way < WAYS; way++) model_forget(slot_id(index, set, way));
+        end
+        if (slot.data[MQ_INITDEF_LSB] && set < VRFS) begin
+          model_forget(def_id(0, set));
+          model_forget(def_id(1, set));
+        end
+      end
+      MOP_DEF_WRITE: begin
+        family = slot.data[MQ_FAMILY_LSB];
+        vrf = int'(slot.data[MQ_VRF_LSB+:VRF_BITS]);
+        id = def_id(family, vrf);
+        if (slot.agent == AGENT_ECC) begin
+          last_write[id] = cycle;
+          repair_count[id] = count_of(repair_count, id) + 1;
+          if (def_err[family][vrf] == ERR_CORR && !listed_bit(id, SYN_BITS'(def_syn[family][vrf])))
+            model_repaired(id, SYN_BITS'(def_syn[family][vrf]));
+        end else begin
+          model_forget(id);
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // A correctable report is a repeat when it names the remembered bit and its
+  // read was issued after the repair write, and in flight when its read came
+  // before that write. Any other report is a fresh flip.
+  task automatic classify_one(int id, bit [SYN_BITS-1:0] syn, int read_issue);
+    if (stuck_listed.exists(id) && stuck_listed[id] == syn) begin
+      seen_ignored[id] = count_of(seen_ignored, id) + 1;
+    end else if (model_repair.exists(id) && model_syn[id] == syn) begin
+      if (read_issue > model_repair[id]) seen_repeat[id] = count_of(seen_repeat, id) + 1;
+      else seen_flight[id] = count_of(seen_flight, id) + 1;
+    end
+  endtask
+
+  task automatic classify(slot_t slot);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (!slot.rpt_valid[bank]) continue;
+      for (int way = 0; way < WAYS; way++) begin
+        if (slot.rpt_corr[bank*WAYS+way]) begin
+          classify_one(slot_id(bank, int'(slot.sets[bank*SET_BITS+:SET_BITS]), way),
+                       slot.rpt_syn[(bank*WAYS+way)*SYN_BITS+:SYN_BITS], slot.issue);
+        end
+      end
+    end
+    for (int family = 0; family < 2; family++) begin
+      if (slot.def_rpt_valid[family] && slot.def_rpt_err[family*2+:2] == ERR_CORR) begin
+        classify_one(def_id(family, int'(slot.def_rpt_vrf)),
+                     SYN_BITS'(slot.def_rpt_syn[family*DEF_SYN_BITS+:DEF_SYN_BITS]), slot.issue);
+      end
+    end
   endtask
 
   // Bookkeeping of the operations we issue
@@ -485,6 +724,8 @@ module tb_ecc #(
     slot_t at_three;
     cycle <= cycle + 1;
     issued = '{default: '0};
+    issued.issue = cycle;
+    if (rst_n && pipe[7].valid) classify(pipe[7]);
     if (!rst_n) begin
       grant <= NO_GRANT;
       since_maint <= 0;
@@ -499,6 +740,14 @@ module tb_ecc #(
         issued.data = ecc_mq_data;
         grant <= ecc_mq_last ? NO_GRANT : ECC_GRANT;
         record_ecc(issued);
+        model_issue(issued);
+
+        // The repair read of the probe row fixes when the probe search goes
+        if (probe_on && probe_read < 0 && issued.op == MOP_READ_SETS && !issued.last &&
+            issued.data[MQ_MASK_LSB+probe_bank] &&
+            int'(issued.data[MQ_SETS_LSB+probe_bank*SET_BITS+:SET_BITS]) == probe_set) begin
+          probe_read = cycle;
+        end
         if ($test$plusargs("trace"))
           $display(
               "%0d issue op %0d set %0d last %0d",
@@ -509,7 +758,9 @@ module tb_ecc #(
           );
       end else begin
         issued = other_ops.pop_front();
+        issued.issue = cycle;
         grant <= issued.last ? NO_GRANT : OTHER_GRANT;
+        model_issue(issued);
       end
     end else begin
       since_maint <= since_maint + 1;
@@ -524,6 +775,13 @@ module tb_ecc #(
         issued.def_on = search_def_on;
         issued.def_family = search_def_family;
         issued.def_vrf = search_def_vrf;
+
+        // Under saturating search load the repair write goes MAINT_PERIOD
+        // cycles after its read, so the probe lands at its offset from the write
+        if (probe_on && probe_read >= 0 && cycle == probe_read + MAINT_PERIOD + probe_offset) begin
+          issued.sets[probe_bank*SET_BITS+:SET_BITS] = SET_BITS'(probe_set);
+          probe_search = cycle;
+        end
 
         // The last searches before a squeezed scrub read fill the default queue
         if (squeeze_active && since_maint >= MAINT_PERIOD - 1 - REPAIR_DEPTH) begin
@@ -618,6 +876,7 @@ module tb_ecc #(
   always @(posedge clk) begin
     if (rst_n) begin
       if (cnt_repair) repair_events++;
+      if (cnt_stuck) stuck_events++;
       if (cnt_dropped) drop_events++;
       if (report_dropped) drop_irq_events++;
       if (fault_overflow) overflow_events++;
@@ -1505,7 +1764,8 @@ module tb_ecc #(
     repair_writes.delete();
     put_row(bank, set);
     mem_err[bank][set][1] = ERR_CORR;
-    stuck[key] = 1;
+    mem_syn[bank][set][1] = 1;
+    stuck[slot_id(bank, set, 1)] = 1;
     @(negedge clk);
     check_fault_valid = 1'b1;
     check_fault_bank = BANK_BITS'(bank);
@@ -1545,10 +1805,828 @@ module tb_ecc #(
     wait_idle(20);
     check(reads_of(bank, set) >= 2, "poison entry of a stuck slot not removed by a write");
     pop_fault();
-    stuck.delete(key);
+    stuck.delete(slot_id(bank, set, 1));
     other_write_row(bank, set, 1);
     wait_idle(20);
     check(fault_count == 0, "fault queue not empty after the check-fault case");
+  endtask
+
+  // Stuck-slot helpers
+  task automatic make_stuck(int bank, int set, int way, int syn);
+    stuck[slot_id(bank, set, way)] = SYN_BITS'(syn);
+    mem_err[bank][set][way] = ERR_CORR;
+    mem_syn[bank][set][way] = SYN_BITS'(syn);
+  endtask
+
+  task automatic flip(int bank, int set, int way, int syn);
+    mem_err[bank][set][way] = ERR_CORR;
+    mem_syn[bank][set][way] = SYN_BITS'(syn);
+  endtask
+
+  task automatic make_def_stuck(int family, int vrf, int syn, int nh);
+    stuck[def_id(family, vrf)] = SYN_BITS'(syn);
+    def_valid[family][vrf] = 1'b1;
+    def_nh[family][vrf] = NH_BITS'(nh);
+    def_err[family][vrf] = ERR_CORR;
+    def_syn[family][vrf] = DEF_SYN_BITS'(syn);
+  endtask
+
+  // The stuck bit is gone and another agent gives the slot fresh check bits
+  task automatic heal(int bank, int set, int way);
+    stuck.delete(slot_id(bank, set, way));
+    other_write_row(bank, set, way);
+    wait_idle(20);
+  endtask
+
+  task automatic heal_default(int family, int vrf);
+    stuck.delete(def_id(family, vrf));
+    other_write_default(family, vrf);
+    wait_idle(20);
+  endtask
+
+  // A write of the row by another agent that keeps one way as its raw word
+  task automatic other_write_row_raw(int bank, int set, int way, int raw_way);
+    slot_t slot;
+    other_write_row(bank, set, way);
+    slot = other_ops.pop_back();
+    slot.data[MQ_RAW_LSB+raw_way] = 1'b1;
+    other_ops.push_back(slot);
+  endtask
+
+  function automatic int repairs_row(int bank, int set);
+    return count_of(repair_count, slot_id(bank, set, 0));
+  endfunction
+
+  function automatic int reads_row(int bank, int set);
+    return count_of(repair_read_count, slot_id(bank, set, 0));
+  endfunction
+
+  function automatic int repairs_def(int family, int vrf);
+    return count_of(repair_count, def_id(family, vrf));
+  endfunction
+
+  task automatic expect_head(bit [FAULT_KIND_BITS-1:0] kind, int bank, int set, int way,
+                             string what);
+    check(fault_valid && fault_kind == kind && int'(fault_bank) == bank &&
+            int'(fault_set) == set && int'(fault_way) == way,
+          $sformatf("%s: fault head valid %0d kind %0d at %0d/%0d/%0d, expected kind %0d at %0d/%0d/%0d",
+                    what, fault_valid, fault_kind, fault_bank, fault_set, fault_way, kind, bank,
+                    set, way));
+  endtask
+
+  task automatic clear_sweep();
+    @(negedge clk);
+    clear_req = 1'b1;
+    @(negedge clk);
+    clear_req = 1'b0;
+    step(2);
+    while (sweeping) @(negedge clk);
+  endtask
+
+  // Every case starts from empty queues and lists, with no stuck bank slot
+  task automatic fresh_state(string name);
+    int healed[$];
+    $display("ecc: case %s", name);
+    search_mode = SEARCH_OFF;
+    search_def_on = 1'b0;
+    search_random = 1'b1;
+    search_sets = '0;
+    scrub_rate = 0;
+    probe_on = 1'b0;
+    wait_idle(20);
+    stuck_listed.delete();
+    foreach (stuck[id]) begin
+      if (id < DEF_ID_BASE) healed.push_back(id);
+    end
+    foreach (healed[index]) stuck.delete(healed[index]);
+    clear_sweep();
+    wait_idle(20);
+    while (fault_count != 0) pop_fault();
+    listed.delete();
+    first_report.delete();
+    repair_count.delete();
+    repair_read_count.delete();
+    seen_repeat.delete();
+    seen_flight.delete();
+    seen_ignored.delete();
+    worst_repair = 0;
+    worst_def_repair = 0;
+  endtask
+
+  // A fresh stuck slot read by every search: one repair, then one STUCK entry
+  task automatic stuck_once(int bank, int set, int way, int syn, string what);
+    int id = slot_id(bank, set, way);
+    int repairs = repairs_row(bank, set);
+    int events = repair_events;
+    int listed_before = stuck_events;
+    int repeats = count_of(seen_repeat, id);
+    put_row(bank, set);
+    make_stuck(bank, set, way, syn);
+    search_rows(bank, set, 600);
+    wait_idle(20);
+    check(repairs_row(bank, set) - repairs == 1 && repair_events - events == 1, $sformatf(
+          "%s: %0d repairs (%0d events), expected 1", what, repairs_row(bank, set) - repairs,
+          repair_events - events));
+    check(count_of(seen_repeat, id) > repeats, $sformatf("%s: no repeat report", what));
+    check(fault_count == 1, $sformatf("%s: %0d faults, expected 1", what, fault_count));
+    expect_head(FAULT_STUCK, bank, set, way, what);
+    check(stuck_events - listed_before == 1, $sformatf(
+          "%s: %0d stuck events, expected 1", what, stuck_events - listed_before));
+    stuck_listed[id] = SYN_BITS'(syn);
+    first_report.delete(row_key(bank, set));
+    pop_fault();
+  endtask
+
+  // Existing kinds: uncorrectable by repair, and a flush check
+  task automatic test_fault_kinds();
+    int bank = NUM_BANKS - 1;
+    int set = 2;
+    int way = 1 % WAYS;
+    int vrf = 1 % VRFS;
+    fresh_state("fault_kinds");
+
+    // Uncorrectable slot found by repair
+    put_row(bank, set);
+    mem_err[bank][set][way] = ERR_UNC;
+    report_row(bank, set);
+    check(fault_count == 1, $sformatf("%0d faults after an uncorrectable slot", fault_count));
+    expect_head(FAULT_UNCORR, bank, set, way, "uncorrectable slot");
+    pop_fault();
+
+    // Flush check of a rewritten row
+    put_row(0, 3);
+    @(negedge clk);
+    check_fault_valid = 1'b1;
+    check_fault_bank = '0;
+    check_fault_set = SET_BITS'(3);
+    check_fault_ways = WAYS'(1);
+    @(negedge clk);
+    check_fault_valid = 1'b0;
+    wait_idle(20);
+    check(fault_count == 1, $sformatf("%0d faults after a flush check fault", fault_count));
+    expect_head(FAULT_FLUSH, 0, 3, 0, "flush check fault");
+    listed[way_key(0, 3, 0)] = 1;
+    pop_fault();
+
+    // Uncorrectable IPv6 default entry
+    def_valid[1][vrf] = 1'b1;
+    def_err[1][vrf] = ERR_UNC;
+    search_def_on = 1'b1;
+    search_def_family = 1'b1;
+    search_def_vrf = VRF_BITS'(vrf);
+    search_rows(0, 0, 30);
+    search_def_on = 1'b0;
+    wait_idle(20);
+    check(fault_count == 1, $sformatf("%0d faults after an uncorrectable default", fault_count));
+    expect_head(FAULT_UNCORR, NUM_BANKS + 1, vrf, 0, "uncorrectable IPv6 default");
+    pop_fault();
+
+    other_write_row(bank, set, way);
+    other_write_row(0, 3, 0);
+    other_write_default(1, vrf);
+    wait_idle(20);
+  endtask
+
+  // A stuck bit in a row that every search reads, scrubbed as well once listed
+  task automatic stuck_hot(int bank, int set, int way, int syn, int window, int rate, string what);
+    int id = slot_id(bank, set, way);
+    int start;
+    int repaired_at = -1;
+    int listed_at = -1;
+    int repairs_before = repair_events;
+    int stuck_before = stuck_events;
+    int drops_before = drop_events;
+    int ignored_before = count_of(seen_ignored, id);
+    int late_repairs;
+    put_row(bank, set);
+    make_stuck(bank, set, way, syn);
+    search_random = 1'b0;
+    search_sets = '0;
+    search_sets[bank*SET_BITS+:SET_BITS] = SET_BITS'(set);
+    search_mode = SEARCH_FULL;
+    start = cycle;
+    for (int index = 0; index < window; index++) begin
+      @(negedge clk);
+      if (repaired_at < 0 && repairs_row(bank, set) != 0) repaired_at = cycle;
+      if (listed_at < 0 && fault_valid) begin
+        listed_at = cycle;
+        late_repairs = repair_events;
+        stuck_listed[id] = SYN_BITS'(syn);
+      end
+      if (index == REPAIR_BOUND) scrub_rate = rate;
+    end
+    search_mode = SEARCH_OFF;
+    scrub_rate = 0;
+    search_random = 1'b1;
+    wait_idle(20);
+    if (listed_at < 0) late_repairs = repair_events;
+    check(repairs_row(bank, set) == 1 && reads_row(bank, set) == 1, $sformatf(
+          "%s: %0d repair reads and %0d repair writes, expected 1", what, reads_row(bank, set),
+          repairs_row(bank, set)));
+    check(repair_events - repairs_before == 1, $sformatf(
+          "%s: %0d repair events, expected 1", what, repair_events - repairs_before));
+    check(count_of(seen_repeat, id) > 0, $sformatf("%s: no repeat report", what));
+    check(fault_count == 1, $sformatf("%s: %0d faults, expected 1", what, fault_count));
+    expect_head(FAULT_STUCK, bank, set, way, what);
+    check(stuck_events - stuck_before == 1, $sformatf(
+          "%s: %0d stuck events, expected 1", what, stuck_events - stuck_before));
+    check(repair_events == late_repairs, $sformatf(
+          "%s: %0d repairs after the slot was listed", what, repair_events - late_repairs));
+    check(drop_events == drops_before, $sformatf("%s: reports dropped", what));
+    stuck_listed[id] = SYN_BITS'(syn);
+    first_report.delete(row_key(bank, set));
+    $display(
+        "ecc: stuck_repeat, %s: 1 repair %0d cycles after the first search, STUCK entry at %0d cycles, then %0d reports ignored over %0d cycles with %0d repairs",
+        what, repaired_at - start, listed_at - start, count_of(seen_ignored, id) - ignored_before,
+        start + window - listed_at, repair_events - late_repairs);
+    pop_fault();
+  endtask
+
+  task automatic test_stuck_repeat(int rate);
+    int window = 6 * REPAIR_BOUND;
+    fresh_state("stuck_repeat");
+    stuck_hot(1 % NUM_BANKS, 3, 1 % WAYS, 43, window, rate, "data bit");
+
+    // The overall parity bit has syndrome 0
+    stuck_hot(0, 4, 0, 0, 2 * REPAIR_BOUND, rate, "overall parity bit");
+    heal(1 % NUM_BANKS, 3, 1 % WAYS);
+    heal(0, 4, 0);
+    check(fault_count == 0, "fault queue not empty after stuck_repeat");
+  endtask
+
+  // A probe search reads the stuck row once, at a set offset from its repair
+  // write. Reads before the write are in flight and never make it stuck.
+  task automatic test_stuck_in_flight();
+    int offsets[$] = '{-10, -9, -8, -7, -6, -5, -4, -3, -2, -1, 1, 2, 3};
+    fresh_state("stuck_in_flight");
+    for (int index = 0; index < offsets.size(); index++) begin
+      int offset = offsets[index];
+      int bank = index % NUM_BANKS;
+      int set = 1 + (index / NUM_BANKS) % (SETS - 1);
+      int way = index % WAYS;
+      int id = slot_id(bank, set, way);
+      int stuck_before = stuck_events;
+      int repeats = count_of(seen_repeat, id);
+      int flights = count_of(seen_flight, id);
+      int write;
+      int guard = 0;
+      bit listed_early;
+      string outcome;
+      put_row(bank, set);
+      make_stuck(bank, set, way, 5 + index);
+      probe_bank = bank;
+      probe_set = set;
+      probe_offset = offset;
+      probe_read = -1;
+      probe_search = -1;
+      probe_on = 1'b1;
+      search_random = 1'b0;
+      search_sets = '0;
+      search_sets[bank*SET_BITS+:SET_BITS] = SET_BITS'(set);
+      search_mode = SEARCH_FULL;
+      step(1);
+      search_sets = '0;
+      while ((probe_search < 0 || cycle < probe_search + 40) && guard < 2 * REPAIR_BOUND) begin
+        step(1);
+        guard++;
+      end
+      step(60);
+      search_mode = SEARCH_OFF;
+      search_random = 1'b1;
+      probe_on = 1'b0;
+      wait_idle(20);
+      write = last_write.exists(slot_id(bank, set, 0)) ? last_write[slot_id(bank, set, 0)] : -1;
+      check(probe_search >= 0 && write >= 0 && probe_search - write == offset, $sformatf(
+            "probe for offset %0d: search at %0d, repair write at %0d", offset, probe_search, write
+            ));
+      check(repairs_row(bank, set) == 1, $sformatf(
+            "offset %0d: %0d repairs before any later read", offset, repairs_row(bank, set)));
+      listed_early = fault_count != 0 || stuck_events != stuck_before;
+      if (offset < 0) begin
+        check(count_of(seen_repeat, id) == repeats, $sformatf(
+              "offset %0d: the model took the probe for a repeat", offset));
+        check(!listed_early, $sformatf(
+              "offset %0d: a report read before the repair write made the slot stuck (%0d faults, %0d stuck events)",
+              offset, fault_count, stuck_events - stuck_before));
+
+        // A read after the write is a repeat
+        report_row(bank, set);
+      end
+      check(count_of(seen_repeat, id) > repeats, $sformatf(
+            "offset %0d: the model saw no repeat", offset));
+      check(fault_count == 1 && stuck_events - stuck_before == 1, $sformatf(
+            "offset %0d: %0d faults and %0d stuck events after a read after the write", offset,
+            fault_count, stuck_events - stuck_before));
+      expect_head(FAULT_STUCK, bank, set, way, $sformatf("offset %0d", offset));
+      check(repairs_row(bank, set) == 1, $sformatf(
+            "offset %0d: %0d repairs in all", offset, repairs_row(bank, set)));
+      outcome = offset > 0 ? "listed" : listed_early ? "listed (wrong)" :
+          "not listed, then listed by a later read";
+      $display(
+          "ecc: stuck_in_flight: probe issued %0d cycles from the repair write, its report %0d cycles after the write's cycle 3, %0d reports in flight after the write, %s",
+          offset, offset + 4, count_of(seen_flight, id) - flights, outcome);
+      pop_fault();
+      heal(bank, set, way);
+    end
+  endtask
+
+  task automatic test_stuck_second_flip();
+    int bank = 0;
+    int set = 2;
+    int way = 0;
+    int id = slot_id(bank, set, way);
+    int bank_b = NUM_BANKS - 1;
+    int set_b = 3;
+    int way_b = WAYS - 1;
+    int prior;
+    int reads_before;
+    int stuck_before;
+    fresh_state("stuck_second_flip");
+
+    // A repaired slot, then a flip of another bit: a fresh flip
+    put_row(bank, set);
+    flip(bank, set, way, 17);
+    search_rows(bank, set, 300);
+    wait_idle(20);
+    check(repairs_row(bank, set) == 1 && mem_err[bank][set][way] == ERR_NONE && fault_count == 0,
+          "first flip not repaired once");
+    flip(bank, set, way, 34);
+    worst_repair = 0;
+    stuck_before = stuck_events;
+    search_rows(bank, set, 300);
+    wait_idle(20);
+    check(count_of(seen_repeat, id) == 0, "the model took a flip of another bit for a repeat");
+    check(repairs_row(bank, set) == 2 && mem_err[bank][set][way] == ERR_NONE, $sformatf(
+          "flip of another bit in a repaired slot: %0d repairs in all, expected 2",
+          repairs_row(bank, set)));
+    check(fault_count == 0 && stuck_events == stuck_before,
+          "flip of another bit in a repaired slot was listed");
+    check(worst_repair <= REPAIR_BOUND, $sformatf(
+          "flip of another bit repaired in %0d cycles", worst_repair));
+    $display("ecc: stuck_second_flip: another bit of a repaired slot repaired in %0d cycles",
+             worst_repair);
+
+    // The bit just corrected flips again and is taken for a stuck bit
+    flip(bank, set, way, 34);
+    search_rows(bank, set, 300);
+    wait_idle(20);
+    check(repairs_row(bank, set) == 2, $sformatf(
+          "second flip of the corrected bit: %0d repairs in all, expected 2", repairs_row(bank, set)
+          ));
+    check(fault_count == 1 && stuck_events - stuck_before == 1,
+          "second flip of the corrected bit not listed");
+    expect_head(FAULT_STUCK, bank, set, way, "second flip of the corrected bit");
+    stuck_listed[id] = SYN_BITS'(34);
+    pop_fault();
+    heal(bank, set, way);
+
+    // A listed slot: another bit, read while the stuck bit agrees with the data
+    stuck_once(bank_b, set_b, way_b, 51, "listed slot");
+    prior = repairs_row(bank_b, set_b);
+    stuck_before = stuck_events;
+    worst_repair = 0;
+    flip(bank_b, set_b, way_b, 12);
+    search_rows(bank_b, set_b, REPAIR_BOUND / 2);
+    wait_idle(20);
+    check(repairs_row(bank_b, set_b) - prior == 1, $sformatf(
+          "another bit of a listed slot: %0d repairs, expected 1",
+          repairs_row(bank_b, set_b) - prior));
+    check(fault_count == 0 && stuck_events == stuck_before,
+          "another bit of a listed slot entered the fault queue");
+    check(worst_repair <= REPAIR_BOUND, $sformatf(
+          "another bit of a listed slot repaired in %0d cycles", worst_repair));
+    $display("ecc: stuck_second_flip: another bit of a listed slot repaired in %0d cycles",
+             worst_repair);
+
+    // A flip in another way of the row: the row is rewritten and the slot stays listed
+    prior = repairs_row(bank_b, set_b);
+    worst_repair = 0;
+    flip(bank_b, set_b, (way_b + 1) % WAYS, 66);
+    search_rows(bank_b, set_b, REPAIR_BOUND / 2);
+    wait_idle(20);
+    check(repairs_row(bank_b, set_b) - prior == 1 && mem_err[bank_b][set_b][(way_b+1)%WAYS] ==
+          ERR_NONE, $sformatf("flip beside a listed slot: %0d repairs, expected 1",
+                              repairs_row(bank_b, set_b) - prior));
+    check(fault_count == 0 && stuck_events == stuck_before,
+          "flip beside a listed slot made a fault entry");
+    check(worst_repair <= REPAIR_BOUND, $sformatf(
+          "flip beside a listed slot repaired in %0d cycles", worst_repair));
+
+    // The listed slot turns uncorrectable
+    reads_before = reads_row(bank_b, set_b);
+    mem_err[bank_b][set_b][way_b] = ERR_UNC;
+    search_rows(bank_b, set_b, 300);
+    wait_idle(20);
+    check(reads_row(bank_b, set_b) == reads_before + 1, $sformatf(
+          "uncorrectable listed slot: %0d repair reads, expected 1",
+          reads_row(bank_b, set_b) - reads_before));
+    check(fault_count == 1, $sformatf("uncorrectable listed slot: %0d faults", fault_count));
+    expect_head(FAULT_UNCORR, bank_b, set_b, way_b, "uncorrectable listed slot");
+    listed[way_key(bank_b, set_b, way_b)] = 1;
+    pop_fault();
+    heal(bank_b, set_b, way_b);
+  endtask
+
+  task automatic test_stuck_update();
+    int bank = 0;
+    int set = 1;
+    int way = 0;
+    int id = slot_id(bank, set, way);
+    int bank_b = NUM_BANKS - 1;
+    int set_b = 2;
+    int way_b = WAYS - 1;
+    int id_b = slot_id(bank_b, set_b, way_b);
+    int stuck_before;
+    int repeats;
+    fresh_state("stuck_update");
+
+    // An update between the repair and the next read: no repeat
+    put_row(bank, set);
+    make_stuck(bank, set, way, 29);
+    report_row(bank, set);
+    check(repairs_row(bank, set) == 1 && fault_count == 0, $sformatf(
+          "one report of a stuck slot: %0d repairs, %0d faults", repairs_row(bank, set),
+          fault_count));
+    other_write_row(bank, set, (way + 1) % WAYS);
+    wait_idle(20);
+    stuck_before = stuck_events;
+    repeats = count_of(seen_repeat, id);
+    report_row(bank, set);
+    check(count_of(seen_repeat, id) == repeats,
+          "the model took a report after an update for a repeat");
+    check(repairs_row(bank, set) == 2, $sformatf(
+          "report after an update of the row: %0d repairs in all, expected 2",
+          repairs_row(bank, set)));
+    check(fault_count == 0 && stuck_events == stuck_before,
+          "slot listed although an update came between its repair and the report");
+    report_row(bank, set);
+    check(repairs_row(bank, set) == 2 && fault_count == 1 && stuck_events - stuck_before == 1,
+          "repeat after the second repair not listed once");
+    expect_head(FAULT_STUCK, bank, set, way, "repeat after an update and a repair");
+    stuck_listed[id] = SYN_BITS'(29);
+    pop_fault();
+
+    // Writes of other rows, and of the row with the slot kept raw, are no update
+    put_row(bank_b, set_b);
+    make_stuck(bank_b, set_b, way_b, 60);
+    report_row(bank_b, set_b);
+    check(repairs_row(bank_b, set_b) == 1 && fault_count == 0, "one report of the second slot");
+    if (NUM_BANKS > 1) other_write_row((bank_b + 1) % NUM_BANKS, set_b, way_b);
+    other_write_row(bank_b, set_b + 1, way_b);
+    other_write_row_raw(bank_b, set_b, (way_b + 1) % WAYS, way_b);
+    wait_idle(20);
+    stuck_before = stuck_events;
+    report_row(bank_b, set_b);
+    check(count_of(seen_repeat, id_b) > 0, "the model saw no repeat past other writes");
+    check(repairs_row(bank_b, set_b) == 1, $sformatf(
+          "slot repaired again after writes that were no update of it (%0d repairs)",
+          repairs_row(bank_b, set_b)));
+    check(fault_count == 1 && stuck_events - stuck_before == 1,
+          "repeat not listed after writes that were no update of the slot");
+    expect_head(FAULT_STUCK, bank_b, set_b, way_b, "repeat past other writes");
+    stuck_listed[id_b] = SYN_BITS'(60);
+    pop_fault();
+
+    // A listed slot that takes an update leaves the list
+    other_write_row(bank, set, (way + 1) % WAYS);
+    wait_idle(20);
+    stuck_before = stuck_events;
+    report_row(bank, set);
+    check(repairs_row(bank, set) == 3 && fault_count == 0 && stuck_events == stuck_before,
+          $sformatf("listed slot after an update: %0d repairs in all (expected 3), %0d faults",
+                    repairs_row(bank, set), fault_count));
+    report_row(bank, set);
+    check(fault_count == 1 && stuck_events - stuck_before == 1,
+          "slot not listed again after its update and repair");
+    expect_head(FAULT_STUCK, bank, set, way, "listed again after an update");
+    pop_fault();
+
+    // A clearing sweep updates every row
+    clear_sweep();
+    wait_idle(20);
+    stuck_before = stuck_events;
+    report_row(bank_b, set_b);
+    check(repairs_row(bank_b, set_b) == 2 && fault_count == 0 && stuck_events == stuck_before,
+          $sformatf("listed slot after a clearing sweep: %0d repairs in all (expected 2), %0d faults",
+                    repairs_row(bank_b, set_b), fault_count));
+    report_row(bank_b, set_b);
+    check(fault_count == 1 && stuck_events - stuck_before == 1,
+          "slot not listed again after the clearing sweep");
+    expect_head(FAULT_STUCK, bank_b, set_b, way_b, "listed again after a clearing sweep");
+    pop_fault();
+    heal(bank, set, way);
+    heal(bank_b, set_b, way_b);
+  endtask
+
+  task automatic search_default(int family, int vrf, int count);
+    search_def_on = 1'b1;
+    search_def_family = family[0];
+    search_def_vrf = VRF_BITS'(vrf);
+    search_rows(0, 0, count);
+    search_def_on = 1'b0;
+    wait_idle(20);
+  endtask
+
+  // Default entries: bank NUM_BANKS + family, the VRF as set, way 0
+  task automatic test_stuck_default();
+    int vrfs[2] = '{1 % VRFS, 2 % VRFS};
+    int syns[2] = '{7, 9};
+    int third = 3 % VRFS;
+    int prior;
+    int stuck_before;
+    int lost_before;
+    int repairs;
+    fresh_state("stuck_default");
+    for (int family = 0; family < 2; family++) begin
+      int vrf = vrfs[family];
+      int id = def_id(family, vrf);
+      prior = repairs_def(family, vrf);
+      stuck_before = stuck_events;
+      make_def_stuck(family, vrf, syns[family], 5 + family);
+      search_default(family, vrf, 3 * REPAIR_BOUND / 4);
+      check(repairs_def(family, vrf) - prior == 1, $sformatf(
+            "stuck default %0d/%0d: %0d repairs, expected 1", family, vrf,
+            repairs_def(family, vrf) - prior));
+      check(count_of(seen_repeat, id) > 0, "the model saw no repeat of the default entry");
+      check(fault_count == 1 && stuck_events - stuck_before == 1, $sformatf(
+            "stuck default %0d/%0d: %0d faults, %0d stuck events", family, vrf, fault_count,
+            stuck_events - stuck_before));
+      expect_head(FAULT_STUCK, NUM_BANKS + family, vrf, 0, $sformatf(
+                  "stuck default %0d/%0d", family, vrf));
+      check(def_valid[family][vrf] && def_nh[family][vrf] == NH_BITS'(5 + family),
+            "stuck default entry lost its contents");
+      stuck_listed[id] = SYN_BITS'(syns[family]);
+      pop_fault();
+    end
+
+    // A third entry finds the default stuck list full
+    prior = repairs_def(0, third);
+    stuck_before = stuck_events;
+    lost_before = fault_lost;
+    worst_def_repair = 0;
+    make_def_stuck(0, third, 3, 9);
+    search_default(0, third, REPAIR_BOUND / 2);
+    repairs = repairs_def(0, third) - prior;
+    check(repairs >= 2, $sformatf(
+          "default beyond the full stuck list repaired %0d times", repairs));
+    check(int'(fault_lost) - lost_before >= (repairs > 2 ? repairs - 1 : 1), $sformatf(
+          "default beyond the full stuck list: %0d losses for %0d repairs",
+          int'(fault_lost) - lost_before, repairs));
+    check(fault_count == 0 && stuck_events == stuck_before,
+          "default listed beyond the stuck list depth");
+    check(worst_def_repair <= REPAIR_BOUND, $sformatf(
+          "default beyond the full stuck list waited %0d cycles for repair", worst_def_repair));
+    $display("ecc: stuck_default: third stuck entry repaired %0d times in %0d cycles, %0d losses",
+             repairs, REPAIR_BOUND / 2, int'(fault_lost) - lost_before);
+    heal_default(0, third);
+
+    // A DEF_CMD write releases a listed entry
+    other_write_default(0, vrfs[0]);
+    wait_idle(20);
+    prior = repairs_def(0, vrfs[0]);
+    stuck_before = stuck_events;
+    search_default(0, vrfs[0], 1);
+    check(repairs_def(0, vrfs[0]) - prior == 1 && fault_count == 0 && stuck_events == stuck_before,
+          $sformatf("listed default after an update: %0d repairs, %0d faults",
+                    repairs_def(0, vrfs[0]) - prior, fault_count));
+    search_default(0, vrfs[0], 1);
+    check(fault_count == 1 && stuck_events - stuck_before == 1,
+          "default not listed again after its update and repair");
+    expect_head(FAULT_STUCK, NUM_BANKS, vrfs[0], 0, "default listed again after an update");
+    pop_fault();
+    heal_default(0, vrfs[0]);
+    heal_default(1, vrfs[1]);
+  endtask
+
+  // The memory of a repair lasts for RECENT_DEPTH corrected slots of its queue
+  task automatic recent_probe(int bank, int set, int way, int syn, int other_rows,
+                              bit other_queues, bit expect_listed, string what);
+    int id = slot_id(bank, set, way);
+    int stuck_before;
+    int other_bank = (bank + 1) % NUM_BANKS;
+    put_row(bank, set);
+    make_stuck(bank, set, way, syn);
+    report_row(bank, set);
+    check(repairs_row(bank, set) == 1 && fault_count == 0, $sformatf(
+          "%s: first report gave %0d repairs, %0d faults", what, repairs_row(bank, set),
+          fault_count));
+
+    // Fresh flips corrected in between, in this bank's queue or in others
+    for (int index = 0; index < other_rows; index++) begin
+      int flip_set = SETS - 1 - index;
+      if (other_queues) begin
+        put_row(other_bank, flip_set);
+        flip(other_bank, flip_set, 0, 30 + 4 * syn + index);
+        report_row(other_bank, flip_set);
+        def_valid[index%2][index%VRFS] = 1'b1;
+        def_err[index%2][index%VRFS] = ERR_CORR;
+        def_syn[index%2][index%VRFS] = DEF_SYN_BITS'(1 + index);
+        search_default(index % 2, index % VRFS, 1);
+        check(mem_err[other_bank][flip_set][0] == ERR_NONE &&
+                def_err[index%2][index%VRFS] == ERR_NONE, $sformatf(
+              "%s: flip %0d in another queue not repaired", what, index));
+      end else begin
+        put_row(bank, flip_set);
+        flip(bank, flip_set, index % WAYS, 30 + 4 * syn + index);
+        report_row(bank, flip_set);
+        check(mem_err[bank][flip_set][index%WAYS] == ERR_NONE, $sformatf(
+              "%s: flip %0d in the same queue not repaired", what, index));
+      end
+    end
+    stuck_before = stuck_events;
+    report_row(bank, set);
+    if (expect_listed) begin
+      check(count_of(seen_repeat, id) > 0, $sformatf("%s: the model saw no repeat", what));
+      check(repairs_row(bank, set) == 1 && fault_count == 1 && stuck_events - stuck_before == 1,
+            $sformatf("%s: %0d repairs in all, %0d faults, %0d stuck events, expected 1, 1, 1",
+                      what, repairs_row(bank, set), fault_count, stuck_events - stuck_before));
+      expect_head(FAULT_STUCK, bank, set, way, what);
+    end else begin
+      check(count_of(seen_repeat, id) == 0, $sformatf("%s: the model saw a repeat", what));
+      check(repairs_row(bank, set) == 2 && fault_count == 0 && stuck_events == stuck_before,
+            $sformatf("%s: %0d repairs in all, %0d faults, %0d stuck events, expected 2, 0, 0",
+                      what, repairs_row(bank, set), fault_count, stuck_events - stuck_before));
+
+      // The repair just made is remembered
+      report_row(bank, set);
+      check(repairs_row(bank, set) == 2 && fault_count == 1 && stuck_events - stuck_before == 1,
+            $sformatf("%s: repeat after the second repair: %0d repairs, %0d faults", what,
+                      repairs_row(bank, set), fault_count));
+      expect_head(FAULT_STUCK, bank, set, way, what);
+    end
+    $display("ecc: stuck_recent: %s: %0d repairs, then listed", what, repairs_row(bank, set));
+    pop_fault();
+    heal(bank, set, way);
+  endtask
+
+  task automatic test_stuck_recent();
+    fresh_state("stuck_recent");
+    recent_probe(0, 1, 0, 13, RECENT_DEPTH - 1, 1'b0, 1'b1,
+                 "one other slot of the queue corrected");
+    recent_probe(0, 2, WAYS - 1, 14, RECENT_DEPTH, 1'b0, 1'b0,
+                 "two other slots of the queue corrected");
+    if (NUM_BANKS > 1) begin
+      recent_probe(0, 3, 0, 15, RECENT_DEPTH, 1'b1, 1'b1, "two slots of other queues corrected");
+    end
+  endtask
+
+  // A bank with STUCK_DEPTH listed slots, then a full fault queue
+  task automatic test_stuck_list_full();
+    int bank = NUM_BANKS - 1;
+    int id;
+    int prior;
+    int repairs;
+    int mid;
+    int lost_before;
+    int overflow_before;
+    int stuck_before;
+    int drops_before;
+    int made = 0;
+    int flip_bank[$];
+    int flip_set[$];
+    int flip_way[$];
+    int window = 5 * REPAIR_BOUND;
+    fresh_state("stuck_list_full");
+    for (int index = 0; index < STUCK_DEPTH; index++) begin
+      stuck_once(bank, 1 + index, index % WAYS, 21 + index, $sformatf("stuck slot %0d of the bank",
+                                                                       index));
+    end
+
+    // A further stuck slot: repaired at every report, the loss counted, while
+    // fresh flips in other rows keep their bound
+    put_row(bank, STUCK_DEPTH + 1);
+    make_stuck(bank, STUCK_DEPTH + 1, 0, 40);
+    id = slot_id(bank, STUCK_DEPTH + 1, 0);
+    prior = repairs_row(bank, STUCK_DEPTH + 1);
+    lost_before = fault_lost;
+    stuck_before = stuck_events;
+    drops_before = drop_events;
+    worst_repair = 0;
+    worst_def_repair = 0;
+    search_random = 1'b0;
+    search_sets = '0;
+    search_sets[bank*SET_BITS+:SET_BITS] = SET_BITS'(STUCK_DEPTH + 1);
+    search_mode = SEARCH_FULL;
+    for (int index = 0; index < window / 256; index++) begin
+      int other_bank = index % NUM_BANKS;
+      int other_set = STUCK_DEPTH + 2 + (index / NUM_BANKS) % (SETS - STUCK_DEPTH - 2);
+      int other_way = index % WAYS;
+      put_row(other_bank, other_set);
+      flip(other_bank, other_set, other_way, 1 + index % 70);
+      flip_bank.push_back(other_bank);
+      flip_set.push_back(other_set);
+      flip_way.push_back(other_way);
+      search_sets[other_bank*SET_BITS+:SET_BITS] = SET_BITS'(other_set);
+      if (index % 4 == 3) begin
+        int family = (index / 4) % 2;
+        int vrf = (index / 8) % VRFS;
+        def_valid[family][vrf] = 1'b1;
+        def_nh[family][vrf] = NH_BITS'(index);
+        def_err[family][vrf] = ERR_CORR;
+        def_syn[family][vrf] = DEF_SYN_BITS'(1 + (index / 4) % 9);
+        search_def_on = 1'b1;
+        search_def_family = family[0];
+        search_def_vrf = VRF_BITS'(vrf);
+      end
+      step(1);
+      search_def_on = 1'b0;
+      search_sets[other_bank*SET_BITS+:SET_BITS] =
+          other_bank == bank ? SET_BITS'(STUCK_DEPTH + 1) : '0;
+      step(255);
+    end
+    search_mode = SEARCH_OFF;
+    search_random = 1'b1;
+    wait_idle(20);
+    repairs = repairs_row(bank, STUCK_DEPTH + 1) - prior;
+    check(repairs >= 2, $sformatf("stuck slot beyond the full list repaired %0d times", repairs));
+    check(int'(fault_lost) - lost_before >= (repairs > 2 ? repairs - 1 : 1), $sformatf(
+          "stuck slot beyond the full list: %0d losses for %0d repairs",
+          int'(fault_lost) - lost_before, repairs));
+    check(fault_count == 0 && stuck_events == stuck_before,
+          "stuck slot listed beyond STUCK_DEPTH");
+    check(drop_events == drops_before, "report dropped with room in its queue");
+    for (int index = 0; index < flip_bank.size(); index++) begin
+      check(mem_err[flip_bank[index]][flip_set[index]][flip_way[index]] == ERR_NONE,
+            $sformatf("flip at %s not repaired",
+                      way_key(flip_bank[index], flip_set[index], flip_way[index])));
+    end
+    check(worst_repair <= REPAIR_BOUND, $sformatf(
+          "a row waited %0d cycles for repair beside a stuck row", worst_repair));
+    check(worst_def_repair <= REPAIR_BOUND, $sformatf(
+          "a default entry waited %0d cycles for repair beside a stuck row", worst_def_repair));
+    $display(
+        "ecc: stuck_list_full: stuck slot beyond the list repaired %0d times in %0d cycles, %0d losses counted; worst repair of %0d other flips %0d cycles, of default entries %0d cycles",
+        repairs, window, int'(fault_lost) - lost_before, flip_bank.size(), worst_repair,
+        worst_def_repair);
+    for (int index = 0; index <= STUCK_DEPTH; index++) heal(bank, 1 + index, index % WAYS);
+
+    // A full fault queue, and with it a full known-poison list. A listed
+    // stuck slot takes no room from the poison list.
+    fresh_state("stuck_list_full, fault queue full");
+    stuck_once(0, 2, WAYS - 1, 45, "stuck slot listed before the poison list fills");
+    lost_before = fault_lost;
+    pool_next = 0;
+    while (made < FAULT_DEPTH) begin
+      int fill_bank;
+      int fill_set;
+      fresh_row(fill_bank, fill_set);
+      for (int way = 0; way < WAYS && made < FAULT_DEPTH; way++) begin
+        mem_err[fill_bank][fill_set][way] = ERR_UNC;
+        listed[way_key(fill_bank, fill_set, way)] = 1;
+        made++;
+      end
+      report_row(fill_bank, fill_set);
+    end
+    check(fault_count == FAULT_DEPTH, $sformatf("fault queue holds %0d", fault_count));
+    check(int'(fault_lost) == lost_before, $sformatf(
+          "%0d uncorrectable slots lost beside a listed stuck slot",
+          int'(fault_lost) - lost_before));
+    put_row(0, 1);
+    make_stuck(0, 1, 0, 44);
+    prior = repairs_row(0, 1);
+    lost_before = fault_lost;
+    overflow_before = overflow_events;
+    stuck_before = stuck_events;
+    search_random = 1'b0;
+    search_sets = '0;
+    search_sets[0+:SET_BITS] = SET_BITS'(1);
+    search_mode = SEARCH_FULL;
+    step(REPAIR_BOUND);
+    repairs = repairs_row(0, 1) - prior;
+    check(repairs >= 2, $sformatf("stuck slot with the fault queue full repaired %0d times", repairs
+          ));
+    check(int'(fault_lost) - lost_before >= (repairs > 2 ? repairs - 1 : 1), $sformatf(
+          "stuck slot with the fault queue full: %0d losses for %0d repairs",
+          int'(fault_lost) - lost_before, repairs));
+    check(overflow_events > overflow_before, "no fault_overflow event for a stuck slot lost");
+    check(fault_count == FAULT_DEPTH && stuck_events == stuck_before,
+          "stuck slot listed with the fault queue full");
+    $display("ecc: stuck_list_full: with the fault queue full, %0d repairs in %0d cycles, %0d losses",
+             repairs, REPAIR_BOUND, int'(fault_lost) - lost_before);
+
+    // Room in the fault queue, none in the known-poison list: listed at the next repeat
+    pop_fault();
+    step(REPAIR_BOUND / 4);
+    mid = repairs_row(0, 1);
+    step(REPAIR_BOUND);
+    search_mode = SEARCH_OFF;
+    search_random = 1'b1;
+    wait_idle(20);
+    check(stuck_events - stuck_before == 1, $sformatf(
+          "%0d stuck events once the fault queue had room", stuck_events - stuck_before));
+    check(fault_count == FAULT_DEPTH, $sformatf("fault queue holds %0d", fault_count));
+    check(repairs_row(0, 1) == mid, $sformatf(
+          "%0d repairs after the slot was listed", repairs_row(0, 1) - mid));
+    for (int index = 0; index < FAULT_DEPTH - 1; index++) begin
+      check(fault_valid && fault_kind == FAULT_UNCORR, $sformatf(
+            "fault %0d of the full queue has kind %0d", index, fault_kind));
+      pop_fault();
+    end
+    expect_head(FAULT_STUCK, 0, 1, 0, "stuck slot listed once the fault queue had room");
+    pop_fault();
+    stuck.delete(slot_id(0, 1, 0));
+    stuck.delete(slot_id(0, 2, WAYS - 1));
+    fresh_state("stuck_list_full, cleanup");
   endtask
 
   task automatic do_reset();
@@ -1562,13 +2640,32 @@ module tb_ecc #(
   initial begin
     int rate;
     int load_rate;
+    string group;
     if (!$value$plusargs("scrub_rate=%d", rate)) rate = 24;
     if (!$value$plusargs("load_rate=%d", load_rate)) load_rate = 64;
+    if (!$value$plusargs("group=%s", group)) group = "base";
     fill_memory();
     step(3);
     @(negedge clk);
     rst_n = 1'b1;
     test_init(1'b1);
+
+    // Stuck slots
+    if (group == "stuck") begin
+      test_fault_kinds();
+      test_stuck_repeat(rate);
+      test_stuck_in_flight();
+      test_stuck_second_flip();
+      test_stuck_update();
+      test_stuck_recent();
+      test_stuck_default();
+      test_stuck_list_full();
+      $display("ecc: %0d checks, %0d errors", checks, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
+
     test_repair();
     test_backlog();
     test_fairness();
@@ -1630,3 +2727,32 @@ bind wtn_ecc_fault wtn_ecc_fault_chk #(
     .FAULT_ENTRIES (FAULT_DEPTH),
     .POISON_ENTRIES(POISON_DEPTH)
 ) u_fault_chk (.*);
+
+bind wtn_ecc_stuck wtn_ecc_stuck_chk #(
+    .NUM_BANKS (NUM_BANKS),
+    .SET_BITS  (SET_BITS),
+    .WAY_W     (WAY_BITS),
+    .FBANK_BITS(FBANK_BITS),
+    .RECENT    (RECENT_DEPTH),
+    .LISTS     (STUCK_DEPTH),
+    .STATE_BITS(STATE_BITS),
+    .KIND_STUCK(FAULT_STUCK)
+) u_stuck_chk (.*);
+
+bind wtn_ecc wtn_ecc_list_chk #(
+    .NUM_BANKS (NUM_BANKS),
+    .SET_BITS  (SET_BITS),
+    .WAY_BITS  (WAY_BITS),
+    .FBANK_BITS(FBANK_BITS),
+    .LISTS     (STUCK_DEPTH),
+    .POISONS   (POISON_DEPTH)
+) u_list_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .poison_reg      (u_fault.poison_reg),
+    .poison_valid_reg(u_fault.poison_valid_reg),
+    .list_valid_reg  (u_stuck.list_valid_reg),
+    .list_set_reg    (u_stuck.list_set_reg),
+    .list_way_reg    (u_stuck.list_way_reg)
+);
+
