@@ -54,6 +54,7 @@ module wtn_csr #(
     fault_bank,
     fault_way,
     fault_set,
+    fault_kind,
     fault_count,
     fault_lost,
     fault_overflow,
@@ -70,6 +71,7 @@ module wtn_csr #(
     cnt_dropped,
     cnt_scrub_pass,
     cnt_repair,
+    cnt_stuck,
     csr_mq_valid,
     csr_mq_ready,
     csr_mq_last,
@@ -158,6 +160,7 @@ module wtn_csr #(
   input wire [4:0] fault_bank;
   input wire [7:0] fault_way;
   input wire [15:0] fault_set;
+  input wire [FAULT_KIND_BITS-1:0] fault_kind;
   input wire [FAULT_CNT_BITS-1:0] fault_count;
   input wire [15:0] fault_lost;
   input wire fault_overflow;
@@ -175,6 +178,7 @@ module wtn_csr #(
   input wire cnt_dropped;
   input wire cnt_scrub_pass;
   input wire cnt_repair;
+  input wire cnt_stuck;
 
   output wire csr_mq_valid;
   input wire csr_mq_ready;
@@ -546,6 +550,7 @@ module wtn_csr #(
     amounts[CNT_DROPPED*8] = cnt_dropped;
     amounts[CNT_SCRUB_PASS*8] = cnt_scrub_pass;
     amounts[CNT_REPAIRS*8] = cnt_repair;
+    amounts[CNT_STUCK*8] = cnt_stuck;
   end
 
   wire counter_clear = write_ok && aw_cnt_clear && w_data_reg[0];
@@ -613,7 +618,7 @@ module wtn_csr #(
         REG_SCRUB_RATE: read_data = scrub_rate_reg;
         REG_FAULT_STAT: read_data = {fault_lost, 11'd0, fault_count};
         REG_FAULT_HEAD:
-        read_data = fault_valid ? {1'b1, 2'd0, fault_bank, fault_way, fault_set} : 32'd0;
+        read_data = fault_valid ? {1'b1, fault_kind, fault_bank, fault_way, fault_set} : 32'd0;
         REG_FAULT_POP: read_data = 32'd0;
         REG_DEF_ADDR: read_data = {15'd0, def_family_reg, def_vrf_reg};
         REG_DEF_DATA: read_data = {def_valid_reg, {(31 - NH_BITS) {1'b0}}, def_nh_reg};

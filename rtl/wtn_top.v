@@ -98,6 +98,7 @@ module wtn_top #(
   wire [4:0] fault_bank;
   wire [7:0] fault_way;
   wire [15:0] fault_set;
+  wire [FAULT_KIND_BITS-1:0] fault_kind;
   wire [4:0] fault_count;
   wire [15:0] fault_lost;
   wire fault_overflow;
@@ -105,6 +106,7 @@ module wtn_top #(
   wire cnt_dropped;
   wire cnt_scrub_pass;
   wire cnt_repair;
+  wire cnt_stuck;
 
   // Result counter events
   wire res_push;
@@ -428,6 +430,7 @@ module wtn_top #(
   wire [BANK_SLOTS-1:0] s7_rpt_corr;
   wire [BANK_SLOTS-1:0] s7_rpt_unc;
   wire [SETS_BITS-1:0] s7_rpt_sets;
+  wire [BANK_SLOTS*SYN_BITS-1:0] s7_rpt_syn;
   wire [7:0] s7_corr_count;
   wire [7:0] s7_unc_count;
   wire [MR_ROWS_BITS-1:0] s7_mrsp_rows;
@@ -468,6 +471,7 @@ module wtn_top #(
       .s7_rpt_corr  (s7_rpt_corr),
       .s7_rpt_unc   (s7_rpt_unc),
       .s7_rpt_sets  (s7_rpt_sets),
+      .s7_rpt_syn   (s7_rpt_syn),
       .s7_corr_count(s7_corr_count),
       .s7_unc_count (s7_unc_count),
       .s7_mrsp_rows (s7_mrsp_rows),
@@ -537,6 +541,7 @@ module wtn_top #(
   wire [1:0] def_rpt_valid;
   wire [VRF_BITS-1:0] def_rpt_vrf;
   wire [3:0] def_rpt_err;
+  wire [2*DEF_SYN_BITS-1:0] def_rpt_syn;
 
   // The sweep and scrub address the default table by set number
   wire s3_by_set = !s3_search && (s3_op == MOP_INIT_ROW || s3_op == MOP_READ_SETS);
@@ -593,6 +598,7 @@ module wtn_top #(
       .def_rpt_valid (def_rpt_valid),
       .def_rpt_vrf   (def_rpt_vrf),
       .def_rpt_err   (def_rpt_err),
+      .def_rpt_syn   (def_rpt_syn),
       .m_result_valid(m_result_valid),
       .m_result_ready(m_result_ready),
       .m_result_tag  (m_result_tag),
@@ -708,6 +714,7 @@ module wtn_top #(
       .fault_bank      (fault_bank),
       .fault_way       (fault_way),
       .fault_set       (fault_set),
+      .fault_kind      (fault_kind),
       .fault_count     (fault_count),
       .fault_lost      (fault_lost),
       .fault_overflow  (fault_overflow),
@@ -724,6 +731,7 @@ module wtn_top #(
       .cnt_dropped     (cnt_dropped),
       .cnt_scrub_pass  (cnt_scrub_pass),
       .cnt_repair      (cnt_repair),
+      .cnt_stuck       (cnt_stuck),
       .csr_mq_valid    (csr_mq_valid),
       .csr_mq_ready    (csr_mq_ready),
       .csr_mq_last     (csr_mq_last),
@@ -883,51 +891,55 @@ module wtn_top #(
       .OVF_DEPTH   (OVF_DEPTH),
       .REPAIR_DEPTH(REPAIR_DEPTH)
   ) u_ecc (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s7_rpt_valid  (s7_rpt_valid),
-      .s7_rpt_corr   (s7_rpt_corr),
-      .s7_rpt_unc    (s7_rpt_unc),
-      .s7_rpt_sets   (s7_rpt_sets),
-      .def_rpt_valid (def_rpt_valid),
-      .def_rpt_vrf   (def_rpt_vrf),
-      .def_rpt_err   (def_rpt_err),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s7_rpt_valid     (s7_rpt_valid),
+      .s7_rpt_corr      (s7_rpt_corr),
+      .s7_rpt_unc       (s7_rpt_unc),
+      .s7_rpt_sets      (s7_rpt_sets),
+      .s7_rpt_syn       (s7_rpt_syn),
+      .def_rpt_valid    (def_rpt_valid),
+      .def_rpt_vrf      (def_rpt_vrf),
+      .def_rpt_err      (def_rpt_err),
+      .def_rpt_syn      (def_rpt_syn),
       .check_fault_valid(del_fault_valid),
       .check_fault_bank (del_fault_bank),
       .check_fault_set  (del_fault_set),
       .check_fault_ways (del_fault_ways),
-      .mrsp_valid    (mrsp_valid),
-      .mrsp_agent    (mrsp_agent),
-      .mrsp_op       (mrsp_op),
-      .mrsp_data     (mrsp_data),
-      .s3_valid      (s3_valid),
-      .s3_search     (s3_search),
-      .s3_op         (s3_op),
-      .s3_mask       (s3_mask),
-      .s3_set        (s3_written_set),
-      .s3_raw        (s3_raw),
-      .s3_family     (s3_family),
-      .s3_vrf        (s3_vrf),
-      .clear_req     (clear_req),
-      .scrub_rate    (scrub_rate),
-      .fault_pop     (fault_pop),
-      .ecc_mq_valid  (ecc_mq_valid),
-      .ecc_mq_ready  (ecc_mq_ready),
-      .ecc_mq_last   (ecc_mq_last),
-      .ecc_mq_data   (ecc_mq_data),
-      .init_done     (init_done),
-      .sweeping      (sweeping),
-      .fault_valid   (fault_valid),
-      .fault_bank    (fault_bank),
-      .fault_way     (fault_way),
-      .fault_set     (fault_set),
-      .fault_count   (fault_count),
-      .fault_lost    (fault_lost),
-      .fault_overflow(fault_overflow),
-      .report_dropped(report_dropped),
-      .cnt_dropped   (cnt_dropped),
-      .cnt_scrub_pass(cnt_scrub_pass),
-      .cnt_repair    (cnt_repair)
+      .mrsp_valid       (mrsp_valid),
+      .mrsp_agent       (mrsp_agent),
+      .mrsp_op          (mrsp_op),
+      .mrsp_data        (mrsp_data),
+      .s3_valid         (s3_valid),
+      .s3_search        (s3_search),
+      .s3_op            (s3_op),
+      .s3_mask          (s3_mask),
+      .s3_set           (s3_written_set),
+      .s3_raw           (s3_raw),
+      .s3_family        (s3_family),
+      .s3_vrf           (s3_vrf),
+      .clear_req        (clear_req),
+      .scrub_rate       (scrub_rate),
+      .fault_pop        (fault_pop),
+      .ecc_mq_valid     (ecc_mq_valid),
+      .ecc_mq_ready     (ecc_mq_ready),
+      .ecc_mq_last      (ecc_mq_last),
+      .ecc_mq_data      (ecc_mq_data),
+      .init_done        (init_done),
+      .sweeping         (sweeping),
+      .fault_valid      (fault_valid),
+      .fault_bank       (fault_bank),
+      .fault_way        (fault_way),
+      .fault_set        (fault_set),
+      .fault_kind       (fault_kind),
+      .fault_count      (fault_count),
+      .fault_lost       (fault_lost),
+      .fault_overflow   (fault_overflow),
+      .report_dropped   (report_dropped),
+      .cnt_dropped      (cnt_dropped),
+      .cnt_scrub_pass   (cnt_scrub_pass),
+      .cnt_repair       (cnt_repair),
+      .cnt_stuck        (cnt_stuck)
   );
 
 endmodule

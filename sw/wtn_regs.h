@@ -84,12 +84,19 @@
 
 /* FAULT_HEAD; the default table shows as bank NUM_BANKS (IPv4) and NUM_BANKS + 1 (IPv6) */
 #define WTN_FAULT_HEAD_VALID       (1u << 31)
+#define WTN_FAULT_HEAD_KIND_SHIFT  29u
+#define WTN_FAULT_HEAD_KIND_MASK   (0x3u << WTN_FAULT_HEAD_KIND_SHIFT)
 #define WTN_FAULT_HEAD_BANK_SHIFT  24u
 #define WTN_FAULT_HEAD_BANK_MASK   (0x1Fu << WTN_FAULT_HEAD_BANK_SHIFT)
 #define WTN_FAULT_HEAD_WAY_SHIFT   16u
 #define WTN_FAULT_HEAD_WAY_MASK    (0xFFu << WTN_FAULT_HEAD_WAY_SHIFT)
 #define WTN_FAULT_HEAD_SET_SHIFT   0u
 #define WTN_FAULT_HEAD_SET_MASK    (0xFFFFu << WTN_FAULT_HEAD_SET_SHIFT)
+
+/* FAULT_HEAD kind values */
+#define WTN_FAULT_KIND_UNCORR      0u
+#define WTN_FAULT_KIND_STUCK       1u
+#define WTN_FAULT_KIND_FLUSH       2u
 
 /* Default-table window */
 #define WTN_DEF_ADDR_VRF_SHIFT     0u
@@ -137,7 +144,8 @@
 #define WTN_CNT_DROPPED            12u
 #define WTN_CNT_SCRUB_PASSES       13u
 #define WTN_CNT_REPAIRS            14u
-#define WTN_NUM_COUNTERS           15u
+#define WTN_CNT_STUCK              15u
+#define WTN_NUM_COUNTERS           16u
 
 /* Command opcodes */
 #define WTN_OP_INSERT              1u

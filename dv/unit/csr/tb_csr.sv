@@ -52,6 +52,7 @@ module tb_csr;
   logic [4:0] fault_bank = '0;
   logic [7:0] fault_way = '0;
   logic [15:0] fault_set = '0;
+  logic [FAULT_KIND_BITS-1:0] fault_kind = '0;
   logic [4:0] fault_count = '0;
   logic [15:0] fault_lost = '0;
   logic fault_overflow = 1'b0;
@@ -69,6 +70,7 @@ module tb_csr;
   logic cnt_dropped = 1'b0;
   logic cnt_scrub_pass = 1'b0;
   logic cnt_repair = 1'b0;
+  logic cnt_stuck = 1'b0;
 
   logic csr_mq_valid;
   logic csr_mq_ready = 1'b0;
@@ -130,6 +132,7 @@ module tb_csr;
       .fault_bank(fault_bank),
       .fault_way(fault_way),
       .fault_set(fault_set),
+      .fault_kind(fault_kind),
       .fault_count(fault_count),
       .fault_lost(fault_lost),
       .fault_overflow(fault_overflow),
@@ -146,6 +149,7 @@ module tb_csr;
       .cnt_dropped(cnt_dropped),
       .cnt_scrub_pass(cnt_scrub_pass),
       .cnt_repair(cnt_repair),
+      .cnt_stuck(cnt_stuck),
       .csr_mq_valid(csr_mq_valid),
       .csr_mq_ready(csr_mq_ready),
       .csr_mq_last(csr_mq_last),
@@ -396,6 +400,7 @@ module tb_csr;
       model_add(CNT_DROPPED, cnt_dropped);
       model_add(CNT_SCRUB_PASS, cnt_scrub_pass);
       model_add(CNT_REPAIRS, cnt_repair);
+      model_add(CNT_STUCK, cnt_stuck);
     end
     if (events_all) begin
       cnt_search <= 1'b1;
@@ -410,6 +415,7 @@ module tb_csr;
       cnt_dropped <= 1'b1;
       cnt_scrub_pass <= 1'b1;
       cnt_repair <= 1'b1;
+      cnt_stuck <= 1'b1;
     end else if (events_on) begin
       cnt_search <= $urandom_range(1);
       cnt_res_push <= $urandom_range(1);
@@ -423,6 +429,7 @@ module tb_csr;
       cnt_dropped <= $urandom_range(1);
       cnt_scrub_pass <= $urandom_range(1);
       cnt_repair <= $urandom_range(1);
+      cnt_stuck <= $urandom_range(1);
     end else begin
       cnt_search <= 1'b0;
       cnt_res_push <= 1'b0;
@@ -435,6 +442,7 @@ module tb_csr;
       cnt_dropped <= 1'b0;
       cnt_scrub_pass <= 1'b0;
       cnt_repair <= 1'b0;
+      cnt_stuck <= 1'b0;
     end
   end
 
@@ -462,6 +470,7 @@ module tb_csr;
     if (counter == CNT_DROPPED) return cnt_dropped;
     if (counter == CNT_SCRUB_PASS) return cnt_scrub_pass;
     if (counter == CNT_REPAIRS) return cnt_repair;
+    if (counter == CNT_STUCK) return cnt_stuck;
     return 0;
   endfunction
 
@@ -582,20 +591,22 @@ module tb_csr;
 
   // Fault queue model behind FAULT_HEAD, FAULT_STAT and fault_pop
   bit fault_model_on = 1'b0;
-  logic [28:0] fault_model[$];
+  logic [FAULT_KIND_BITS-1:0] fault_kinds[3] = '{2'd0, 2'd1, 2'd2};
+  logic [30:0] fault_model[$];
 
   always @(posedge clk) begin
     if (fault_model_on) begin
       if (fault_pop && fault_model.size() != 0) void'(fault_model.pop_front());
       fault_valid <= fault_model.size() != 0;
       fault_count <= 5'(fault_model.size());
-      {fault_bank, fault_way, fault_set} <= fault_model.size() != 0 ? fault_model[0] : '0;
+      {fault_kind, fault_bank, fault_way, fault_set} <= fault_model.size() != 0 ?
+          fault_model[0] : '0;
     end
   end
 
   function automatic logic [31:0] head_word(input int unsigned index);
     if (index >= fault_model.size()) return 32'd0;
-    return {1'b1, 2'd0, fault_model[index]};
+    return {1'b1, fault_model[index]};
   endfunction
 
   // Watchdog
@@ -980,6 +991,9 @@ module tb_csr;
     logic [1:0] resp;
     layout_t layout;
     build_table();
+    if (FAULT_UNCORR !== fault_kinds[0] || FAULT_STUCK !== fault_kinds[1] ||
+        FAULT_FLUSH !== fault_kinds[2] || CNT_STUCK != 15 || NUM_COUNTERS != 16)
+      fail("fault kinds or counter numbers differ from the register tables");
     for (int family = 0; family < 2; family++)
     for (int vrf = 0; vrf < VRFS; vrf++) begin
       def_nh[family][vrf] = '0;
@@ -1290,6 +1304,37 @@ module tb_csr;
     fault_lost  = 16'h1234;
     read_expect(REG_FAULT_HEAD, {1'b1, 2'd0, 5'(NUM_BANKS + 1), 8'd3, 16'h0a5c});
     read_expect(REG_FAULT_STAT, {16'h1234, 11'd0, 5'd7});
+
+    // Every fault kind in FAULT_HEAD
+    foreach (fault_kinds[index]) begin
+      logic [ 4:0] bank;
+      logic [ 7:0] way;
+      logic [15:0] set;
+      bank = 5'($urandom_range(NUM_BANKS + 1));
+      way  = 8'($urandom_range(WAYS - 1));
+      set  = 16'($urandom());
+      @(negedge clk);
+      fault_kind = fault_kinds[index];
+      fault_bank = bank;
+      fault_way  = way;
+      fault_set  = set;
+      read_expect(REG_FAULT_HEAD, {1'b1, fault_kinds[index], bank, way, set});
+    end
+
+    // An empty queue reads 0 whatever the head fields hold
+    @(negedge clk);
+    fault_valid = 1'b0;
+    fault_count = 5'd0;
+    read_expect(REG_FAULT_HEAD, 32'd0);
+    read_expect(REG_FAULT_STAT, {16'h1234, 16'd0});
+    @(negedge clk);
+    fault_valid = 1'b1;
+    fault_kind  = '0;
+    fault_bank  = 5'(NUM_BANKS + 1);
+    fault_way   = 8'd3;
+    fault_set   = 16'h0a5c;
+    fault_count = 5'd7;
+    read_expect(REG_FAULT_HEAD, {1'b1, 2'd0, 5'(NUM_BANKS + 1), 8'd3, 16'h0a5c});
     pops = 0;
     write_expect(REG_FAULT_POP, 32'hdead_beef, OKAY);
     repeat (3) @(posedge clk);
@@ -1464,7 +1509,8 @@ module tb_csr;
       @(negedge clk);
       fault_model.delete();
       for (int entry = 0; entry < 10; entry++)
-        fault_model.push_back({5'(entry % (NUM_BANKS + 2)), 8'(entry), 16'($urandom())});
+        fault_model.push_back(
+            {fault_kinds[entry%3], 5'(entry % (NUM_BANKS + 2)), 8'(entry), 16'($urandom())});
       fault_lost = 16'h0042;
       fault_model_on = 1'b1;
       repeat (2) @(posedge clk);
@@ -1488,6 +1534,7 @@ module tb_csr;
       @(negedge clk);
       fault_model_on = 1'b0;
       fault_valid = 1'b0;
+      fault_kind = '0;
       fault_count = '0;
       fault_lost = '0;
     end
@@ -1499,9 +1546,16 @@ module tb_csr;
       int unsigned read_at;
       int unsigned first;
       int read_counter;
+      int unsigned offset;
+      bit saturated;
       events_on = 1'b0;
       write_expect(REG_CNT_CLEAR, 32'd1, OKAY);
-      for (int trial = 0; trial <= NUM_STATUS; trial++) begin
+
+      // After one trial per completion status, STUCK is read beside the clear
+      // at every offset, then twice more from saturation
+      for (int trial = 0; trial <= NUM_STATUS + 6; trial++) begin
+        offset = (trial <= NUM_STATUS) ? trial % 4 : (trial - NUM_STATUS - 1) % 4;
+        saturated = trial == NUM_STATUS || trial > NUM_STATUS + 4;
         amount_log.delete();
         @(negedge clk);
         events_status = 4'(trial % NUM_STATUS);
@@ -1510,22 +1564,22 @@ module tb_csr;
         events_all = 1'b1;
         repeat ($urandom_range(3, 20)) @(posedge clk);
 
-        // The last trial starts from saturated counters
-        if (trial == NUM_STATUS) begin
+        if (saturated) begin
           @(negedge clk);
           for (int counter = 0; counter < NUM_COUNTERS; counter++)
             dut.counters_reg[counter*COUNTER_BITS+:COUNTER_BITS] = 32'hffff_ffff;
         end
-        read_counter = $urandom_range(NUM_COUNTERS - 1);
-        collide(REG_CNT_CLEAR, 32'd1, REG_CNT_BASE + 12'(4 * read_counter), trial % 4, seen,
-                response, read_at);
-        if (trial == NUM_STATUS)
-          expect_equal("saturated counter read beside a clear", seen,
+        read_counter = (trial <= NUM_STATUS) ? $urandom_range(NUM_COUNTERS - 1) : CNT_STUCK;
+        collide(REG_CNT_CLEAR, 32'd1, REG_CNT_BASE + 12'(4 * read_counter), offset, seen, response,
+                read_at);
+        if (saturated)
+          expect_equal($sformatf("saturated counter %0d read %0d cycles into a clear",
+                                 read_counter, offset), seen,
                        sees_write(read_at, response, 1'b0) ?
                        32'(amount_sum(read_counter, response, read_at)) : 32'hffff_ffff);
         else
           expect_equal($sformatf("counter %0d read %0d cycles into a clear", read_counter,
-                                 trial % 4), seen,
+                                 offset), seen,
                        32'(amount_sum(read_counter,
                                       sees_write(read_at, response, 1'b0) ? response : first,
                                       read_at)));

@@ -21,11 +21,14 @@ module tb_regs #(
   // Figures from the interface specification
   localparam SPEC_CLASSES = 8;
   localparam SPEC_BANKS = 16;
-  localparam SPEC_COUNTERS = 15;
+  localparam SPEC_COUNTERS = 16;
   localparam SPEC_LATENCY = 12;
   localparam [31:0] SPEC_ID = 32'h5754_4E01;
   localparam [31:0] SPEC_VERSION = 32'h0001_0000;
   localparam [31:0] SPEC_SCRUB_RATE = 256;
+  localparam SPEC_FAULT_UNCORR = 0;
+  localparam SPEC_FAULT_STUCK = 1;
+  localparam SPEC_FAULT_FLUSH = 2;
   localparam INIT_CYCLES = (1 << ((SET_BITS > VRF_BITS) ? SET_BITS : VRF_BITS));
 
   localparam [1:0] OKAY = 2'b00;
@@ -278,7 +281,7 @@ module tb_regs #(
     add("IRQ_ENABLE", "WTN_REG_IRQ_ENABLE", -1, 12'h018, ACCESS_RW, 0, 32'h0000_0007);
     add("SCRUB_RATE", "WTN_REG_SCRUB_RATE", -1, 12'h01C, ACCESS_RW, SPEC_SCRUB_RATE, 32'hffff_ffff);
     add("FAULT_STAT", "WTN_REG_FAULT_STAT", -1, 12'h020, ACCESS_RO, 0, 32'hffff_001f);
-    add("FAULT_HEAD", "WTN_REG_FAULT_HEAD", -1, 12'h024, ACCESS_RO, 0, 32'h9fff_ffff);
+    add("FAULT_HEAD", "WTN_REG_FAULT_HEAD", -1, 12'h024, ACCESS_RO, 0, 32'hffff_ffff);
     add("FAULT_POP", "WTN_REG_FAULT_POP", -1, 12'h028, ACCESS_WO, 0, 0);
     add("DEF_ADDR", "WTN_REG_DEF_ADDR", -1, 12'h030, ACCESS_RW, 0, 32'h0001_ffff);
     add("DEF_DATA", "WTN_REG_DEF_DATA", -1, 12'h034, ACCESS_RW, 0, 32'h8000_0000 | nh_field);
@@ -346,6 +349,7 @@ module tb_regs #(
     add_field("WTN_FAULT_STAT_ENTRIES_MASK", "WTN_FAULT_STAT_ENTRIES_SHIFT", 0, 5);
     add_field("WTN_FAULT_STAT_LOST_MASK", "WTN_FAULT_STAT_LOST_SHIFT", 16, 16);
     add_field("WTN_FAULT_HEAD_VALID", "", 31, 1);
+    add_field("WTN_FAULT_HEAD_KIND_MASK", "WTN_FAULT_HEAD_KIND_SHIFT", 29, 2);
     add_field("WTN_FAULT_HEAD_BANK_MASK", "WTN_FAULT_HEAD_BANK_SHIFT", 24, 5);
     add_field("WTN_FAULT_HEAD_WAY_MASK", "WTN_FAULT_HEAD_WAY_SHIFT", 16, 8);
     add_field("WTN_FAULT_HEAD_SET_MASK", "WTN_FAULT_HEAD_SET_SHIFT", 0, 16);
@@ -381,7 +385,8 @@ module tb_regs #(
         "WTN_CNT_UNCORRECTABLE",
         "WTN_CNT_DROPPED",
         "WTN_CNT_SCRUB_PASSES",
-        "WTN_CNT_REPAIRS"
+        "WTN_CNT_REPAIRS",
+        "WTN_CNT_STUCK"
     };
     register_t configured[$];
 
@@ -426,6 +431,9 @@ module tb_regs #(
     expect_equal("WTN_DEF_CMD_READ", header("WTN_DEF_CMD_READ"), 1);
     expect_equal("WTN_DEF_CMD_WRITE", header("WTN_DEF_CMD_WRITE"), 2);
     expect_equal("WTN_CNT_CLEAR_ALL", header("WTN_CNT_CLEAR_ALL"), 1);
+    expect_equal("WTN_FAULT_KIND_UNCORR", header("WTN_FAULT_KIND_UNCORR"), SPEC_FAULT_UNCORR);
+    expect_equal("WTN_FAULT_KIND_STUCK", header("WTN_FAULT_KIND_STUCK"), SPEC_FAULT_STUCK);
+    expect_equal("WTN_FAULT_KIND_FLUSH", header("WTN_FAULT_KIND_FLUSH"), SPEC_FAULT_FLUSH);
   endtask
 
   function automatic logic [11:0] offset_of(input string macro);
