@@ -238,6 +238,38 @@ package wtn_tb_pkg;
     return cmd;
   endfunction
 
+  // Fault queue entries as FAULT_HEAD shows them
+
+  typedef struct {
+    int kind;
+    int bank;
+    int way;
+    int set;
+  } fault_entry_t;
+
+  function automatic fault_entry_t fault_of(bit [31:0] head);
+    fault_entry_t fault;
+    fault.kind = int'(head[30:29]);
+    fault.bank = int'(head[28:24]);
+    fault.way = int'(head[23:16]);
+    fault.set = int'(head[15:0]);
+    return fault;
+  endfunction
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      FAULT_UNCORR: return "UNCORR";
+      FAULT_STUCK: return "STUCK";
+      FAULT_FLUSH: return "FLUSH";
+      default: return $sformatf("kind %0d", kind);
+    endcase
+  endfunction
+
+  function automatic string fault_str(fault_entry_t fault);
+    return $sformatf("%s bank %0d set %0d way %0d", kind_name(fault.kind), fault.bank, fault.set,
+                     fault.way);
+  endfunction
+
   // Search expectation
 
   typedef struct {

@@ -229,6 +229,14 @@ module wtn_tb_top #(
   bit [ROW_BITS-1:0] stuck_stored[int];
   bit [2*WAYS-1:0] stuck_err[int];
   int stuck_since[int];
+
+  // Writes seen in each stuck row. A write of a way in error always
+  // changes the word held, so none is missed there.
+  int stuck_writes[int];
+
+  // Error classes each way of a stuck row has shown: bit 2w for a
+  // correctable word, bit 2w+1 for an uncorrectable one
+  bit [2*WAYS-1:0] stuck_seen[int];
   int stuck_ids[NUM_BANKS+2][$];
 
   // Statistics
@@ -702,6 +710,20 @@ module wtn_tb_top #(
     value = int'(data);
   endtask
 
+  // Every fault queue entry, read and popped as a driver does it
+  task automatic drain_fault_queue(ref wtn_tb_pkg::fault_entry_t entries[$]);
+    logic [31:0] stat, head;
+    read_ok(REG_FAULT_STAT, stat);
+    for (int i = 0; i < FAULT_DEPTH && stat[4:0] != 0; i++) begin
+      read_ok(REG_FAULT_HEAD, head);
+      if (!head[31]) fail($sformatf("FAULT_HEAD %08h invalid with FAULT_STAT %08h", head, stat));
+      else if (head[30:29] == 2'd3) fail($sformatf("FAULT_HEAD %08h with the unused kind 3", head));
+      entries.push_back(wtn_tb_pkg::fault_of(head));
+      write_ok(REG_FAULT_POP, 1);
+      read_ok(REG_FAULT_STAT, stat);
+    end
+  endtask
+
   // Software sequences
 
   task automatic start();
@@ -956,13 +978,17 @@ module wtn_tb_top #(
   function automatic bit [ROW_BITS-1:0] stuck_apply(int id, bit [ROW_BITS-1:0] now);
     bit [ROW_BITS-1:0] kept;
     bit [2*WAYS-1:0] err;
+    bit wrote;
     err = '0;
+    wrote = 0;
     for (int w = 0; w < WAYS; w++) begin
       bit [SLOT_BITS-1:0] word;
       int count;
       word = now[w*SLOT_BITS+:SLOT_BITS];
-      if (word != stuck_stored[id][w*SLOT_BITS+:SLOT_BITS])
+      if (word != stuck_stored[id][w*SLOT_BITS+:SLOT_BITS]) begin
         stuck_written[id][w*SLOT_BITS+:SLOT_BITS] = word;
+        wrote = 1;
+      end
       count = $countones((stuck_written[id][w*SLOT_BITS+:SLOT_BITS] ^
                           stuck_value[id][w*SLOT_BITS+:SLOT_BITS]) &
                          stuck_mask[id][w*SLOT_BITS+:SLOT_BITS]);
@@ -972,6 +998,9 @@ module wtn_tb_top #(
       stuck_err[id] = err;
       stuck_since[id] = cycle;
     end
+    for (int w = 0; w < WAYS; w++)
+      if (err[2*w+:2] != 0) stuck_seen[id][2*w+int'(err[2*w+:2])-1] = 1'b1;
+    if (wrote) stuck_writes[id]++;
     kept = (now & ~stuck_mask[id]) | (stuck_value[id] & stuck_mask[id]);
     stuck_stored[id] = kept;
     return kept;
@@ -1021,6 +1050,8 @@ module wtn_tb_top #(
       stuck_stored[id] = row;
       stuck_err[id] = '0;
       stuck_since[id] = cycle;
+      stuck_writes[id] = 0;
+      stuck_seen[id] = '0;
       stuck_ids[bank].push_back(id);
     end
     stuck_mask[id][way*SLOT_BITS+position] = 1'b1;
@@ -1053,6 +1084,8 @@ module wtn_tb_top #(
     stuck_stored.delete(id);
     stuck_err.delete(id);
     stuck_since.delete(id);
+    stuck_writes.delete(id);
+    stuck_seen.delete(id);
     model.stuck_level.delete(id);
   endtask
 
@@ -1064,6 +1097,8 @@ module wtn_tb_top #(
     stuck_stored.delete();
     stuck_err.delete();
     stuck_since.delete();
+    stuck_writes.delete();
+    stuck_seen.delete();
     foreach (stuck_ids[b]) stuck_ids[b].delete();
     model.stuck_level.delete();
   endtask

@@ -25,6 +25,7 @@ module top_ecc;
     bit [DEF_BITS-1:0] clean_def;
     bit [ROW_BITS-1:0] faulty_row;
     bit [DEF_BITS-1:0] faulty_def;
+    int position;
     int injected;
     int fixed;
     int flag_index;
@@ -32,6 +33,28 @@ module top_ecc;
 
   fault_t faults[$];
   int worst_repair = 0;
+
+  // Bits that repair has corrected, each with the word it wrote back. A
+  // second flip of such a bit before the slot takes other contents would be
+  // taken for a stuck bit, so single-bit flips leave those bits alone.
+  typedef struct {
+    int bank;
+    int set;
+    int way;
+    int position;
+    bit [SLOT_BITS-1:0] word;
+  } mended_t;
+
+  mended_t mended[$];
+
+  function automatic bit mended_bit(int bank, int set, int way, int position,
+                                    bit [SLOT_BITS-1:0] now);
+    foreach (mended[i])
+      if (mended[i].bank == bank && mended[i].set == set && mended[i].way == way &&
+          mended[i].position == position && mended[i].word == now)
+        return 1;
+    return 0;
+  endfunction
 
   // Flip bits of the slot holding one copy of a route
   task automatic flip_route(key_t key, int bits);
@@ -57,7 +80,10 @@ module top_ecc;
     fault.way = places[0].way;
     tb_top_tests.h.bd_read_row(fault.bank, fault.set, row);
     fault.clean_row = row;
-    first = $urandom_range(SLOT_BITS - 1);
+    do first = $urandom_range(SLOT_BITS - 1);
+    while (bits == 1 && mended_bit(fault.bank, fault.set, fault.way, first,
+                                   row[fault.way*SLOT_BITS+:SLOT_BITS]));
+    fault.position = bits == 1 ? first : -1;
     row[fault.way*SLOT_BITS+first] ^= 1'b1;
     if (bits > 1) row[fault.way*SLOT_BITS+(first+1+$urandom_range(SLOT_BITS-2))%SLOT_BITS] ^= 1'b1;
     @(negedge tb_top_tests.h.clk);
@@ -85,7 +111,9 @@ module top_ecc;
     fault.way = 0;
     tb_top_tests.h.bd_read_def(family, vrf, entry);
     fault.clean_def = entry;
-    first = $urandom_range(DEF_BITS - 1);
+    do first = $urandom_range(DEF_BITS - 1);
+    while (bits == 1 && mended_bit(fault.bank, fault.set, 0, first, SLOT_BITS'(entry)));
+    fault.position = bits == 1 ? first : -1;
     entry[first] ^= 1'b1;
     if (bits > 1) entry[(first + 1 + $urandom_range(DEF_BITS - 2)) % DEF_BITS] ^= 1'b1;
     @(negedge tb_top_tests.h.clk);
@@ -119,6 +147,10 @@ module top_ecc;
           clean = row == faults[i].clean_row;
         end
         if (clean) begin
+          if (faults[i].position >= 0)
+            mended.push_back('{faults[i].bank, faults[i].set, faults[i].way, faults[i].position,
+                               faults[i].is_default ? SLOT_BITS'(faults[i].clean_def) :
+                               faults[i].clean_row[faults[i].way*SLOT_BITS+:SLOT_BITS]});
           faults[i].fixed = tb_top_tests.h.cycle;
           tb_top_tests.h.flag_fixed[faults[i].flag_index] = tb_top_tests.h.cycle;
           if (tb_top_tests.h.cycle - faults[i].injected > worst_repair)
@@ -185,7 +217,7 @@ module top_ecc;
     $fatal(1, "TEST FAILED: no placed route of family %0d, /%0d to /%0d", family, min_len, max_len);
   endtask
 
-  task automatic expect_fault(int bank, int set, int way);
+  task automatic expect_fault(int bank, int set, int way, int kind);
     logic [31:0] stat, head;
     int tries;
     tries = 0;
@@ -194,10 +226,10 @@ module top_ecc;
       tb_top_tests.h.read_ok(REG_FAULT_STAT, stat);
     end while (stat[4:0] == 0 && ++tries < 400);
     tb_top_tests.h.read_ok(REG_FAULT_HEAD, head);
-    if (stat[4:0] != 1 || !head[31] || head[28:24] != bank || head[23:16] != way ||
-        head[15:0] != set)
-      tb_top_tests.h.fail($sformatf("FAULT_STAT %08h FAULT_HEAD %08h, expected one entry bank %0d set %0d way %0d",
-                       stat, head, bank, set, way));
+    if (stat[4:0] != 1 || !head[31] || head[30:29] != kind || head[28:24] != bank ||
+        head[23:16] != way || head[15:0] != set)
+      tb_top_tests.h.fail($sformatf("FAULT_STAT %08h FAULT_HEAD %08h, expected one entry %s bank %0d set %0d way %0d",
+                       stat, head, kind_name(kind), bank, set, way));
   endtask
 
   initial if ($test$plusargs("top_ecc")) begin
@@ -281,7 +313,7 @@ module top_ecc;
         repeat (4) tb_top_tests.h.search_now(0, key_vrf(key), addr_in(key_addr(key), LEAF, 0));
       end
       tb_top_tests.h.wait_cmds();
-      expect_fault(places[0].bank, places[0].set, places[0].way);
+      expect_fault(places[0].bank, places[0].set, places[0].way, FAULT_UNCORR);
       tb_top_tests.h.write_ok(REG_FAULT_POP, 1);
       tb_top_tests.h.read_ok(REG_FAULT_STAT, value);
       if (value[4:0] != 0) tb_top_tests.h.fail($sformatf("FAULT_STAT %08h after the pop", value));
@@ -304,7 +336,7 @@ module top_ecc;
     arm(2);
     flip_default(1, 0, 2);
     repeat (200) @(posedge tb_top_tests.h.clk);
-    expect_fault(NUM_BANKS + 1, 0, 0);
+    expect_fault(NUM_BANKS + 1, 0, 0, FAULT_UNCORR);
     tb_top_tests.h.write_ok(REG_FAULT_POP, 1);
 
     // A write of the IPv4 default of the same VRF leaves the bad IPv6 entry as

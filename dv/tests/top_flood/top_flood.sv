@@ -95,6 +95,25 @@ module top_flood;
 
   flip_t flips[$];
   int open_flips[NUM_BANKS+2][$];
+
+  // Bits that repair has corrected, with the word it wrote back. Repair
+  // takes a second flip of a bit it has just corrected for a stuck bit, so
+  // the injector never flips such a bit again while the repair queue may
+  // still remember it. A bank slot is forgotten once it holds other
+  // contents, which only an update writes. A default entry under flips is
+  // never updated here, since no command writes those VRFs' defaults, so
+  // every correction in the default queue is a repair, and an entry is also
+  // forgotten after the queue has corrected two other entries since.
+  typedef struct {
+    int position;
+    bit [SLOT_BITS-1:0] word;
+    int cycle;
+  } mended_t;
+
+  mended_t mended[int][$];
+  int def_mended_slot[$];
+  int def_mended_cycle[$];
+  int blocked_draws = 0;
   int watch[key_t];
   int def_watch[int];
   int flag_id[int];
@@ -147,6 +166,41 @@ module top_flood;
 
   function automatic int default_key(bit family, int vrf);
     return family * VRFS + vrf;
+  endfunction
+
+  function automatic int slot_id(int bank, int set, int way);
+    if (bank >= NUM_BANKS) return NUM_BANKS * SETS * WAYS + (bank - NUM_BANKS) * VRFS + set;
+    return (bank * SETS + set) * WAYS + way;
+  endfunction
+
+  // Other default entries corrected after cycle, counted once each
+  function automatic int def_mended_since(int id, int cycle);
+    int seen[int];
+    foreach (def_mended_slot[i])
+      if (def_mended_cycle[i] > cycle && def_mended_slot[i] != id) seen[def_mended_slot[i]] = 1;
+    return seen.num();
+  endfunction
+
+  function automatic bit mended_bit(int bank, int set, int way, int position,
+                                    bit [SLOT_BITS-1:0] now);
+    int id;
+    id = slot_id(bank, set, way);
+    if (!mended.exists(id)) return 0;
+    foreach (mended[id][i])
+      if (mended[id][i].position == position && mended[id][i].word == now &&
+          (bank < NUM_BANKS || def_mended_since(id, mended[id][i].cycle) < RECENT_DEPTH))
+        return 1;
+    return 0;
+  endfunction
+
+  function automatic void note_mended(int id);
+    int key;
+    key = slot_id(flips[id].bank, flips[id].set, flips[id].way);
+    mended[key].push_back('{flips[id].position, flips[id].clean, tb_top_tests.h.cycle});
+    if (flips[id].is_default) begin
+      def_mended_slot.push_back(key);
+      def_mended_cycle.push_back(tb_top_tests.h.cycle);
+    end
   endfunction
 
   // A route in the overflow store or the default table counts as one copy
@@ -274,6 +328,7 @@ module top_flood;
     if (now == clean) begin
       flips[id].outcome = REPAIRED;
       repaired_count++;
+      note_mended(id);
     end else if (!flips[id].is_default && now[SLOT_DATA_BITS-1:0] != clean[SLOT_DATA_BITS-1:0] &&
                  now[SLOT_DATA_BITS-1:0] != faulty[SLOT_DATA_BITS-1:0]) begin
       flips[id].outcome = REWRITTEN;
@@ -391,11 +446,21 @@ module top_flood;
       if (tries == 99) return;
     end
     flip.way = $urandom_range(WAYS - 1);
-    flip.position = $urandom_range(SLOT_BITS - 1);
 
     // Read, flip and write back in one step, so that no write slips between
     @(negedge tb_top_tests.h.clk);
     tb_top_tests.h.bd_read_row(bank, flip.set, row);
+    flip.position = -1;
+    for (int tries = 0; tries < 4 * SLOT_BITS && flip.position < 0; tries++) begin
+      flip.position = $urandom_range(SLOT_BITS - 1);
+      if (mended_bit(bank, flip.set, flip.way, flip.position, row[flip.way*SLOT_BITS+:SLOT_BITS]))
+      begin
+        blocked_draws++;
+        flip.position = -1;
+        if (tries % SLOT_BITS == SLOT_BITS - 1) flip.way = (flip.way + 1) % WAYS;
+      end
+    end
+    if (flip.position < 0) return;
     flip.clean = row[flip.way*SLOT_BITS+:SLOT_BITS];
     row[flip.way*SLOT_BITS+flip.position] ^= 1'b1;
     tb_top_tests.h.bd_write_row(bank, flip.set, row);
@@ -429,8 +494,16 @@ module top_flood;
     flip.bank = NUM_BANKS + family;
     flip.set = vrf;
     flip.way = 0;
-    flip.position = $urandom_range(DEF_BITS - 1);
     tb_top_tests.h.bd_read_def(family, vrf, entry);
+    flip.position = -1;
+    for (int tries = 0; tries < 4 * DEF_BITS && flip.position < 0; tries++) begin
+      flip.position = $urandom_range(DEF_BITS - 1);
+      if (mended_bit(flip.bank, vrf, 0, flip.position, SLOT_BITS'(entry))) begin
+        blocked_draws++;
+        flip.position = -1;
+      end
+    end
+    if (flip.position < 0) return;
     flip.clean = SLOT_BITS'(entry);
     entry[flip.position] ^= 1'b1;
     tb_top_tests.h.bd_write_def(family, vrf, entry);
@@ -901,6 +974,7 @@ module top_flood;
       $display("worst repair %0d cycles after the reporting read (%s)", worst_repair,
                where(worst_repair_id));
     $display("reports dropped %0d, searches checked for the flag %0d", drops_seen, flag_checks);
+    $display("bits left alone because repair had just corrected them: %0d draws", blocked_draws);
     if (worst_from_flip >= 0)
       $display("flips never dropped: worst %0d cycles from the flip to its correction, reporting read at most %0d cycles after the flip",
                worst_from_flip, worst_report_delay);
@@ -958,7 +1032,8 @@ module top_flood;
     per_bank_cap = REPAIR_DEPTH + 2;
     for (int round = 0; round < 4; round++) begin
       for (int b = 0; b < NUM_BANKS; b += 3)
-        while (open_flips[b].size() < per_bank_cap && tb_top_tests.h.bank_owner[b] >= 0)
+        for (int tries = 0; tries < 1000 && open_flips[b].size() < per_bank_cap &&
+             tb_top_tests.h.bank_owner[b] >= 0; tries++)
           flip_row(b, 1);
       drain_flips("over-subscribed");
     end

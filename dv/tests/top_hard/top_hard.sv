@@ -384,27 +384,55 @@ module top_hard;
     return count;
   endfunction
 
-  // Fault queue, drained into a list of {bank, way, set} words
+  // Fault queue, drained into lists of {bank, way, set} words
 
   int faults_seen[$];
   int faults_ever[$];
+  fault_entry_t entries_seen[$];
+  int stuck_entries = 0;
 
-  task automatic drain_faults();
-    logic [31:0] stat, head;
-    tb_top_tests.h.read_ok(REG_FAULT_STAT, stat);
-    for (int i = 0; i < FAULT_DEPTH && stat[4:0] != 0; i++) begin
-      tb_top_tests.h.read_ok(REG_FAULT_HEAD, head);
-      if (!head[31]) tb_top_tests.h.fail($sformatf("FAULT_HEAD %08h invalid with FAULT_STAT %08h", head, stat));
-      faults_seen.push_back(int'(head[28:0]));
-      faults_ever.push_back(int'(head[28:0]));
-      tb_top_tests.h.write_ok(REG_FAULT_POP, 1);
-      tb_top_tests.h.read_ok(REG_FAULT_STAT, stat);
-    end
-  endtask
+  // Every word a flush wrote to a stuck slot, for the FLUSH kind
+  int flushed_words[$];
 
   function automatic int fault_word(int bank, int set, int way);
     return (bank << 24) | (way << 16) | set;
   endfunction
+
+  // The kind must fit what the named stuck slot went through: STUCK after a
+  // correctable error, UNCORR after an uncorrectable one, FLUSH only for a
+  // bank slot that a flush wrote
+  function automatic void check_kind(fault_entry_t entry);
+    int word;
+    bit fits;
+    word = fault_word(entry.bank, entry.set, entry.way);
+    foreach (stuck[i]) begin
+      if (fault_word(stuck[i].bank, stuck[i].set, stuck[i].way) != word) continue;
+      case (entry.kind)
+        FAULT_STUCK: fits = tb_top_tests.h.stuck_seen[stuck[i].id][2*stuck[i].way];
+        FAULT_UNCORR: fits = tb_top_tests.h.stuck_seen[stuck[i].id][2*stuck[i].way+1];
+        FAULT_FLUSH: begin
+          fits = 0;
+          foreach (flushed_words[k]) if (flushed_words[k] == word) fits = 1;
+        end
+        default: fits = 0;
+      endcase
+      if (!fits)
+        tb_top_tests.h.fail($sformatf("fault queue entry %s does not fit its stuck slot (errors seen %b)",
+                                      fault_str(entry), tb_top_tests.h.stuck_seen[stuck[i].id]));
+    end
+  endfunction
+
+  task automatic drain_faults();
+    fault_entry_t entries[$];
+    tb_top_tests.h.drain_fault_queue(entries);
+    foreach (entries[i]) begin
+      faults_seen.push_back(fault_word(entries[i].bank, entries[i].set, entries[i].way));
+      faults_ever.push_back(fault_word(entries[i].bank, entries[i].set, entries[i].way));
+      entries_seen.push_back(entries[i]);
+      if (entries[i].kind == FAULT_STUCK) stuck_entries++;
+      check_kind(entries[i]);
+    end
+  endtask
 
   // Test 1: searches while disabled over faulty default entries and rows
 
@@ -413,10 +441,12 @@ module top_hard;
     bit family;
     int bank;
     int set;
+    int way;
     int vrf;
     key_t block;
     bit [ROW_BITS-1:0] faulty_row;
     bit [DEF_BITS-1:0] faulty_def;
+    int bits;
   } flip_t;
 
   flip_t flips[$];
@@ -435,9 +465,11 @@ module top_hard;
     flip.family = family;
     flip.bank = NUM_BANKS + family;
     flip.set = vrf;
+    flip.way = 0;
     flip.vrf = vrf;
     flip.block = make_key(family, vrf, 0, '0);
     flip.faulty_def = entry;
+    flip.bits = bits;
     flips.push_back(flip);
   endtask
 
@@ -476,9 +508,11 @@ module top_hard;
     flip.family = family;
     flip.bank = places[0].bank;
     flip.set = places[0].set;
+    flip.way = places[0].way;
     flip.vrf = vrf;
     flip.block = places[0].block;
     flip.faulty_row = row;
+    flip.bits = bits;
     flips.push_back(flip);
   endtask
 
@@ -524,9 +558,89 @@ module top_hard;
              count, family ? 6 : 4, vrf, tb_top_tests.h.errors_seen - errors_before);
   endtask
 
+  // Searches of every faulty entry, in rounds far enough apart for repair
+  // to finish between them
+  task automatic search_faults(int rounds);
+    for (int round = 0; round < rounds; round++) begin
+      foreach (flips[k])
+        tb_top_tests.h.search_now(key_family(flips[k].block), flips[k].vrf,
+                                  addr_in(key_addr(flips[k].block), key_len(flips[k].block),
+                                          key_family(flips[k].block)));
+      search_stuck();
+      tb_top_tests.h.wait_results();
+      repeat (1000) @(posedge tb_top_tests.h.clk);
+    end
+  endtask
+
+  // Once enabled, with no command and no scrub, every write of a faulty
+  // entry is repair's. The stuck IPv4 default of VRF 0 costs one repair and
+  // one STUCK entry, the uncorrectable ones an UNCORR entry each, and the
+  // single flips a repair and no entry. Later reads change nothing.
+  task automatic check_enabled_faults(int stuck_before, int repairs_before, int writes_before);
+    fault_entry_t expected[$];
+    fault_entry_t entries[$];
+    int id, value, repairs, writes;
+    id = tb_top_tests.h.model.default_row(0, 0);
+    search_faults(6);
+    expected.push_back('{FAULT_STUCK, NUM_BANKS, 0, 0});
+    expected.push_back('{FAULT_UNCORR, NUM_BANKS + 1, 0, 0});
+    foreach (flips[k])
+      if (flips[k].bits > 1) expected.push_back('{FAULT_UNCORR, flips[k].bank, flips[k].way,
+                                                  flips[k].set});
+    tb_top_tests.h.drain_fault_queue(entries);
+    foreach (entries[i]) begin
+      bit found;
+      found = 0;
+      foreach (expected[k])
+        if (entries[i] == expected[k]) begin
+          expected.delete(k);
+          found = 1;
+          break;
+        end
+      if (!found) tb_top_tests.h.fail($sformatf("enabled: unexpected fault queue entry %s",
+                                                fault_str(entries[i])));
+    end
+    foreach (expected[k])
+      tb_top_tests.h.fail($sformatf("enabled: no fault queue entry %s", fault_str(expected[k])));
+    tb_top_tests.h.read_counter(CNT_STUCK, value);
+    tb_top_tests.h.read_counter(CNT_REPAIRS, repairs);
+    writes = tb_top_tests.h.stuck_writes[id] - writes_before;
+    $display("[%0d] enabled: %0d fault queue entries, COUNTER STUCK %0d, REPAIRS %0d, %0d writes of the stuck IPv4 default",
+             tb_top_tests.h.cycle, entries.size(), value - stuck_before, repairs - repairs_before,
+             writes);
+    if (value - stuck_before != 1)
+      tb_top_tests.h.fail($sformatf("enabled: COUNTER STUCK moved by %0d, expected 1",
+                                    value - stuck_before));
+    if (writes != 1)
+      tb_top_tests.h.fail($sformatf("enabled: stuck IPv4 default of VRF 0 written %0d times, expected one repair",
+                                    writes));
+
+    // At most one repair for each faulty row or entry
+    if (repairs - repairs_before > flips.size() + stuck.size())
+      tb_top_tests.h.fail($sformatf("enabled: %0d repairs for %0d faulty rows and entries",
+                                    repairs - repairs_before, flips.size() + stuck.size()));
+
+    // The stuck entry stays listed, so more reads cost nothing
+    repairs_before = repairs;
+    stuck_before = value;
+    writes_before = tb_top_tests.h.stuck_writes[id];
+    search_faults(6);
+    entries.delete();
+    tb_top_tests.h.drain_fault_queue(entries);
+    foreach (entries[i])
+      tb_top_tests.h.fail($sformatf("enabled, listed: fault queue entry %s", fault_str(entries[i])));
+    tb_top_tests.h.read_counter(CNT_STUCK, value);
+    tb_top_tests.h.read_counter(CNT_REPAIRS, repairs);
+    writes = tb_top_tests.h.stuck_writes[id] - writes_before;
+    $display("[%0d] enabled, listed: COUNTER STUCK +%0d, REPAIRS +%0d, %0d writes of the stuck IPv4 default",
+             tb_top_tests.h.cycle, value - stuck_before, repairs - repairs_before, writes);
+    if (value != stuck_before || repairs != repairs_before || writes != 0)
+      tb_top_tests.h.fail("enabled, listed: the stuck entry was repaired or listed again");
+  endtask
+
   initial if (active && hard_case == "disabled") begin
     logic [31:0] value;
-    int flagged;
+    int flagged, stuck_before, repairs_before, writes_before;
     place_t places[$];
     tb_top_tests.h.max_cycles = 400_000;
     tb_top_tests.h.start();
@@ -574,6 +688,12 @@ module top_hard;
     // Enabled again, searches of the same entries see the faults. The stuck
     // entries must raise the flag on every read; the flipped ones are
     // repaired after their first read, so only some searches see them.
+    tb_top_tests.h.read_counter(CNT_STUCK, stuck_before);
+    tb_top_tests.h.read_counter(CNT_REPAIRS, repairs_before);
+    writes_before = tb_top_tests.h.stuck_writes[tb_top_tests.h.model.default_row(0, 0)];
+    if (stuck_before != 0 || repairs_before != 0)
+      tb_top_tests.h.fail($sformatf("COUNTER STUCK %0d REPAIRS %0d before any search read a fault",
+                                    stuck_before, repairs_before));
     tb_top_tests.h.ecc_mode = 2;
     tb_top_tests.h.enable(0);
     flagged = tb_top_tests.h.errors_seen;
@@ -589,6 +709,7 @@ module top_hard;
     $display("[%0d] enabled: %0d of %0d searches of the faulty entries flagged", tb_top_tests.h.cycle,
              flagged, 8 * (flips.size() + 2 * stuck.size()));
     if (flagged == 0) tb_top_tests.h.fail("no search flagged the injected faults once enabled");
+    check_enabled_faults(stuck_before, repairs_before, writes_before);
     tb_top_tests.h.search_rate = 0;
     tb_top_tests.h.quiesce();
     tb_top_tests.h.unstick_all();
@@ -664,12 +785,32 @@ module top_hard;
     end
   endtask
 
+  // Counts at the start of a flush, for the checks after it
+  int phase_entries = 0;
+  int phase_stuck_entries = 0;
+  int phase_stuck_count = 0;
+  int phase_writes[int];
+
   task automatic flush_once(string label, int limit);
     int start, rows;
     cpl_t cpl;
     wait_bounded(limit);
+    phase_entries = entries_seen.size();
+    phase_stuck_entries = stuck_entries;
+    tb_top_tests.h.read_counter(CNT_STUCK, phase_stuck_count);
+    phase_writes.delete();
+    foreach (stuck[i]) phase_writes[stuck[i].id] = tb_top_tests.h.stuck_writes[stuck[i].id];
     vrf_rows(FLUSH_VRF, rows);
     note_flush_writes();
+    foreach (stuck[i]) begin
+      bit [ROW_BITS-1:0] row;
+      if (stuck[i].bank >= NUM_BANKS) continue;
+      row = stuck[i].kind == WHOLE ? tb_top_tests.h.stuck_value[stuck[i].id] :
+          tb_top_tests.h.stuck_written[stuck[i].id];
+      for (int w = 0; w < WAYS; w++)
+        if (entry_of(row[w*SLOT_BITS+:SLOT_BITS], FLUSH_VRF))
+          flushed_words.push_back(fault_word(stuck[i].bank, stuck[i].set, stuck[i].way));
+    end
     flush_bound = UPDATE_PER_COPY * (SETS + 5 + rows) + UPDATE_FIXED;
     start = tb_top_tests.h.cycle;
     tb_top_tests.h.send(flush_cmd(FLUSH_VRF, tb_top_tests.h.next_tag()));
@@ -701,11 +842,14 @@ module top_hard;
   endfunction
 
   // The flush's own reports, and no fault for a slot without stuck bits
-  task automatic check_flush_faults(string label);
+  // With no other load nothing reads a row between the flush's write and
+  // its check read, so every slot the check finds is entered as FLUSH
+  task automatic check_flush_faults(string label, bit idle = 0);
     int wanted[$];
-    int missing;
+    int missing, first;
     expected_faults(wanted);
     faults_seen.delete();
+    first = entries_seen.size();
     drain_faults();
     foreach (faults_seen[k])
       if (!stuck_word(faults_seen[k]))
@@ -717,6 +861,11 @@ module top_hard;
       bit found;
       found = 0;
       foreach (faults_seen[k]) if (faults_seen[k] == wanted[i]) found = 1;
+      for (int k = first; idle && k < entries_seen.size(); k++)
+        if (fault_word(entries_seen[k].bank, entries_seen[k].set, entries_seen[k].way) == wanted[i] &&
+            entries_seen[k].kind != FAULT_FLUSH)
+          tb_top_tests.h.fail($sformatf("%s: %s found by the flush's check read", label,
+                                        fault_str(entries_seen[k])));
       if (!found) begin
         missing++;
         tb_top_tests.h.fail($sformatf("%s: stuck slot bank %0d way %0d set %0d written by the flush not in the fault queue",
@@ -730,11 +879,46 @@ module top_hard;
     faults_seen.delete();
   endtask
 
-  // Uncorrectable stuck default entries, once a search has read them
+  // Stuck default entries, once searches have read them. An uncorrectable
+  // one enters the fault queue. One with a single error has been written
+  // twice since the flush began, by the flush and by one repair, and has
+  // entered the fault queue once, as STUCK. COUNTER STUCK has counted every
+  // STUCK entry of the flush and after.
   task automatic check_default_faults(string label);
+    int value;
+    for (int round = 0; round < 3; round++) begin
+      search_stuck();
+      tb_top_tests.h.wait_results();
+      repeat (300) @(posedge tb_top_tests.h.clk);
+    end
     repeat (500) @(posedge tb_top_tests.h.clk);
     faults_seen.delete();
     drain_faults();
+    foreach (stuck[i]) begin
+      int count, writes;
+      if (stuck[i].bank < NUM_BANKS || tb_top_tests.h.stuck_err[stuck[i].id][1:0] != 1) continue;
+      count = 0;
+      for (int k = phase_entries; k < entries_seen.size(); k++)
+        if (entries_seen[k].bank == stuck[i].bank && entries_seen[k].set == stuck[i].set) begin
+          count++;
+          if (entries_seen[k].kind != FAULT_STUCK)
+            tb_top_tests.h.fail($sformatf("%s: correctable stuck default entry listed as %s", label,
+                                          fault_str(entries_seen[k])));
+        end
+      writes = tb_top_tests.h.stuck_writes[stuck[i].id] - phase_writes[stuck[i].id];
+      $display("%s: stuck IPv%0d default entry of VRF %0d with a single error: %0d fault queue entries, %0d writes since the flush began",
+               label, stuck[i].bank > NUM_BANKS ? 6 : 4, stuck[i].set, count, writes);
+      if (count != 1 || writes != 2)
+        tb_top_tests.h.fail($sformatf("%s: stuck IPv%0d default entry of VRF %0d entered %0d times and written %0d times, expected once as STUCK and twice (flush, one repair)",
+                                      label, stuck[i].bank > NUM_BANKS ? 6 : 4, stuck[i].set,
+                                      count, writes));
+    end
+    tb_top_tests.h.read_counter(CNT_STUCK, value);
+    $display("%s: COUNTER STUCK +%0d, %0d STUCK entries", label, value - phase_stuck_count,
+             stuck_entries - phase_stuck_entries);
+    if (value - phase_stuck_count != stuck_entries - phase_stuck_entries)
+      tb_top_tests.h.fail($sformatf("%s: COUNTER STUCK moved by %0d with %0d STUCK entries", label,
+                                    value - phase_stuck_count, stuck_entries - phase_stuck_entries));
     foreach (stuck[i]) begin
       bit found;
       if (stuck[i].bank < NUM_BANKS || tb_top_tests.h.stuck_err[stuck[i].id][1:0] < 2) continue;
@@ -779,7 +963,7 @@ module top_hard;
 
     // Flush with no other load, so that the fault queue holds the flush's own reports
     flush_once("idle", 200_000);
-    check_flush_faults("idle flush");
+    check_flush_faults("idle flush", 1);
 
     // The slot that took no write still holds the flushed entry, which no
     // code can hide, so the RAM is replaced there before anything reads it
@@ -880,6 +1064,102 @@ module top_hard;
     send_key(draw < 85 ? OP_DELETE : OP_MODIFY, key);
   endtask
 
+  // A bank queue with more correctable stuck slots than its stuck list
+  // holds repairs the ones left out at every report, so the extra slots get
+  // a new RAM and a WRITE_SLOT of the same data, an update that also takes
+  // them off the list
+  task automatic thin_stuck_slots();
+    int singles[int];
+    stuck_t kept[$];
+    foreach (stuck[i]) begin
+      int queue;
+      queue = stuck[i].bank < NUM_BANKS ? stuck[i].bank : NUM_BANKS;
+      if (tb_top_tests.h.stuck_err[stuck[i].id][2*stuck[i].way+:2] == 1) begin
+        singles[queue] = singles.exists(queue) ? singles[queue] + 1 : 1;
+        if (queue < NUM_BANKS && singles[queue] > STUCK_DEPTH) begin
+          beat_t data[3];
+          data = '{tb_top_tests.h.stuck_written[stuck[i].id][stuck[i].way*SLOT_BITS+:SLOT_DATA_BITS],
+                   0, 0};
+          @(negedge tb_top_tests.h.clk);
+          tb_top_tests.h.release_stuck(stuck[i].id);
+          tb_top_tests.h.send(slot_cmd(OP_WRITE_SLOT, 0, stuck[i].bank, stuck[i].set, stuck[i].way,
+                                       data, tb_top_tests.h.next_tag()));
+          tb_top_tests.h.wait_cmds();
+          $display("[%0d] quiet reads: stuck slot bank %0d set %0d way %0d released and rewritten",
+                   tb_top_tests.h.cycle, stuck[i].bank, stuck[i].set, stuck[i].way);
+          continue;
+        end
+      end
+      kept.push_back(stuck[i]);
+    end
+    stuck = kept;
+  endtask
+
+  // Reads of every stuck slot with no command running. A queue with at most
+  // STUCK_DEPTH correctable stuck slots lists every one of them after its
+  // repair, and uncorrectable slots go on the known-poison list, so once
+  // the first rounds are over no read costs a write. Only the default
+  // queue can still hold more, and its correctable slots are then not
+  // checked.
+  task automatic quiet_reads();
+    int singles[int];
+    int writes_before[int];
+    int repairs_before, repairs_after, checked;
+    bit all_fit;
+    thin_stuck_slots();
+    for (int round = 0; round < 4; round++) begin
+      search_stuck();
+      tb_top_tests.h.wait_results();
+      repeat (1000) @(posedge tb_top_tests.h.clk);
+    end
+    drain_faults();
+    foreach (stuck[i])
+      if (tb_top_tests.h.stuck_err[stuck[i].id][2*stuck[i].way+:2] == 1) begin
+        int queue;
+        queue = stuck[i].bank < NUM_BANKS ? stuck[i].bank : NUM_BANKS;
+        singles[queue] = singles.exists(queue) ? singles[queue] + 1 : 1;
+      end
+    all_fit = 1;
+    foreach (singles[queue])
+      if (singles[queue] > STUCK_DEPTH) begin
+        all_fit = 0;
+        $display("quiet reads: queue of bank %0d holds %0d correctable stuck slots, not checked",
+                 queue, singles[queue]);
+      end
+    foreach (stuck[i]) writes_before[stuck[i].id] = tb_top_tests.h.stuck_writes[stuck[i].id];
+    tb_top_tests.h.read_counter(CNT_REPAIRS, repairs_before);
+    faults_seen.delete();
+    for (int round = 0; round < 4; round++) begin
+      search_stuck();
+      tb_top_tests.h.wait_results();
+      repeat (1000) @(posedge tb_top_tests.h.clk);
+    end
+    drain_faults();
+    tb_top_tests.h.read_counter(CNT_REPAIRS, repairs_after);
+    checked = 0;
+    foreach (stuck[i]) begin
+      int queue;
+      queue = stuck[i].bank < NUM_BANKS ? stuck[i].bank : NUM_BANKS;
+      if (tb_top_tests.h.stuck_err[stuck[i].id][2*stuck[i].way+:2] == 1 && singles[queue] > STUCK_DEPTH)
+        continue;
+      checked++;
+      if (tb_top_tests.h.stuck_writes[stuck[i].id] != writes_before[stuck[i].id])
+        tb_top_tests.h.fail($sformatf("quiet reads: stuck slot bank %0d set %0d way %0d (error %0d) written %0d times",
+                                      stuck[i].bank, stuck[i].set, stuck[i].way,
+                                      tb_top_tests.h.stuck_err[stuck[i].id][2*stuck[i].way+:2],
+                                      tb_top_tests.h.stuck_writes[stuck[i].id] - writes_before[stuck[i].id]));
+    end
+    foreach (faults_seen[k])
+      tb_top_tests.h.fail($sformatf("quiet reads: fault queue entry bank %0d way %0d set %0d",
+                                    faults_seen[k] >> 24, (faults_seen[k] >> 16) & 8'hff,
+                                    faults_seen[k] & 16'hffff));
+    $display("quiet reads: %0d of %0d stuck slots checked, REPAIRS +%0d", checked, stuck.size(),
+             repairs_after - repairs_before);
+    if (all_fit && repairs_after != repairs_before)
+      tb_top_tests.h.fail($sformatf("quiet reads: %0d repairs with every stuck slot listed",
+                                    repairs_after - repairs_before));
+  endtask
+
   initial if (active && hard_case == "churn") begin
     int ops, rate, passes_before, passes_after, start, value, routes;
     ops = 400;
@@ -920,7 +1200,10 @@ module top_hard;
     for (int i = 0; i < ops; i++) begin
       wait_bounded(2 * INSERT_PER_COPY * 4 + 1000);
       next_command(routes);
-      if (i % 16 == 0) search_stuck();
+      if (i % 16 == 0) begin
+        search_stuck();
+        drain_faults();
+      end
       if (i % 50 == 49) progress($sformatf("churn: %0d of %0d operations in %0d cycles", i + 1, ops,
                                            tb_top_tests.h.cycle - start));
     end
@@ -959,6 +1242,12 @@ module top_hard;
     $display("stuck slots in error at the end %0d (%0d uncorrectable), fault queue entries %0d, UNCORRECTABLE %0d",
              bad_slots(1), bad_slots(2), faults_seen.size(), value);
     if (bad_slots(1) == 0) tb_top_tests.h.fail("no stuck slot ever held an error");
+    tb_top_tests.h.read_counter(CNT_STUCK, value);
+    $display("COUNTER STUCK %0d, STUCK fault queue entries %0d", value, stuck_entries);
+    if (value < stuck_entries)
+      tb_top_tests.h.fail($sformatf("COUNTER STUCK %0d below the %0d STUCK entries drained", value,
+                                    stuck_entries));
+    quiet_reads();
     print_commands();
     $display("acceptance: at least %0d of 16 cycles in %0d windows of saturating load",
              tb_top_tests.h.accept_window_min, tb_top_tests.h.accept_windows);

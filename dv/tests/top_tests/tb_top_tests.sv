@@ -24,5 +24,6 @@ module tb_top_tests;
   top_flood u_flood ();
   top_cover u_cover ();
   top_hard u_hard ();
+  top_stuck u_stuck ();
 
 endmodule

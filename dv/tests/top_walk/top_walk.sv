@@ -627,10 +627,11 @@ module top_walk;
       if (stat[4:0] != 0) break;
     end
     tb_top_tests.h.read_ok(REG_FAULT_HEAD, head);
-    if (stat[4:0] != 1 || !head[31] || head[28:24] != 5'(bank_lo) || head[23:16] != 8'(poison_way) ||
-        head[15:0] != 16'(target.row_lo))
-      tb_top_tests.h.fail($sformatf("FAULT_STAT %08h FAULT_HEAD %08h, expected bank %0d set %0d way %0d",
-                                    stat, head, bank_lo, target.row_lo, poison_way));
+    if (stat[4:0] != 1 || !head[31] || head[30:29] != FAULT_UNCORR || head[28:24] != 5'(bank_lo) ||
+        head[23:16] != 8'(poison_way) || head[15:0] != 16'(target.row_lo))
+      tb_top_tests.h.fail($sformatf(
+          "FAULT_STAT %08h FAULT_HEAD %08h, expected kind UNCORR bank %0d set %0d way %0d",
+          stat, head, bank_lo, target.row_lo, poison_way));
 
     // Repair corrects every single-bit slot and keeps the raw word
     repeat (REPAIR_BOUND + 64) @(posedge tb_top_tests.h.clk);
