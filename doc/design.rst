@@ -86,6 +86,8 @@ wtn_ecc         wtn_top           -                init and clearing sweeps, rep
 wtn_ecc_queue   wtn_ecc           KEY_BITS, PUSHES repair queue of one bank or of the default
                                                    table
 wtn_ecc_fault   wtn_ecc           FBANK_BITS       fault queue and known-poison list
+wtn_ecc_stuck   wtn_ecc           FBANK_BITS       remembered repairs and stuck lists of
+                                                   every repair queue
 =============== ================= ================ ==========================================
 
 Slot pipeline
@@ -676,6 +678,14 @@ Each bank's compare is a wtn_cmp_bank, which assembles the entries of its
 class's width, compares each with a wtn_cmp_entry and picks the longest with
 wtn_len_pick. A slot with an uncorrectable error matches nothing.
 
+The error report leaves in cycle 7 with each way's Hamming syndrome
+(``s7_rpt_syn``), which cycle 5 registers beside the decoded data.
+wtn_secded_dec forms it as the Hamming bits recomputed from the received data
+XOR the received ones, so for a correctable word it is the code position of
+the bit in error, and 0 for the overall parity bit. wtn_ecc compares it with
+the syndrome of its last repair of the slot to find a stuck bit. The syndrome
+is not masked and means nothing where ``s7_rpt_corr`` is clear.
+
 wtn_ovf
 ~~~~~~~
 
@@ -755,6 +765,8 @@ res_err         out   1                  it has the error flag
 
 The default table is one wtn_ram_sp per family, 2^VRF_BITS entries of
 {valid, next hop} under six check bits, read in cycle 3 and decoded by cycle 7.
+The default report carries the five-bit syndrome of each family's entry
+(``def_rpt_syn``) in the same way as the bank report.
 From cycle 7 the per-bank bests are reduced four banks at a time
 (wtn_ovf_level), then against the overflow result with the overflow store last
 on a tie (wtn_len_pick), and a miss falls back to the family's default. The
@@ -951,8 +963,8 @@ The write snoop drops known-poison entries that a write re-encodes. wtn_ecc
 starts the init sweep by itself after reset (INIT_ROW with initdef, then
 OVF_CLEAR). When it starts a clearing sweep it empties its repair queues and
 the known-poison list. The repair queues are wtn_ecc_queue instances, one per
-bank and one for the default table, and the fault queue and known-poison list
-are in wtn_ecc_fault.
+bank and one for the default table, the fault queue and known-poison list
+are in wtn_ecc_fault, and the stuck-slot rule is in wtn_ecc_stuck.
 
 Repair takes the known-poison hits of its own read, which arrive with the
 response in cycle 7, and writes those ways back raw. A row whose only
@@ -960,18 +972,71 @@ correctable ways are listed gets a NOP instead of a write. Without this a
 correctable slot listed by a flush check would lose its entry at the next
 repair of its row and start reporting again.
 
-A stuck bit that repair cannot see as stuck costs one repair per report. The
-row holds one place in its queue and the queues are served in turn, so the
-4,096-cycle bound of other rows holds, and the grant waits above already
-allow for a repair flood. We considered checking each repair with a second
-read, but a third slot per repair breaks the 4,096-cycle bound (68 repairs of
-three slots, the scrub reads and one round of the others come to 291 slots, or
-4,656 cycles), and telling a stuck bit from a fresh flip by history would
-list slots that a flood of injected flips hits twice.
+Stuck slots. wtn_ecc_stuck keeps, for each of the 17 repair queues (3 at the
+reduced size), RECENT_DEPTH = 2 remembered slots and a stuck list of
+STUCK_DEPTH = 2 slots. An entry holds the set, the way and the 7-bit syndrome
+of the slot. The default queue uses the same tables with the family in place
+of the way and the VRF in place of the set, and its 5-bit syndromes are
+zero-extended. A remembered slot is in one of four states: waiting for its
+repair write, armed, waiting for the fault queue, or offered to it.
 
-The default repair queue takes two pushes per cycle, so a scrub read that
-finds both default entries of a VRF bad queues both (IPv4 first). Each entry
-is checked against the known-poison list and the row under repair for its own
+The syndrome is compared where the reports come in, in cycle 7. Each bank's
+report is looked up only in its own queue's two remembered and two listed
+slots, beside the known-poison lookup, so a report is still decided in the
+cycle it arrives and no report bus is muxed across banks. A correctable way
+that matches a listed slot, or a remembered slot waiting for or offered to
+the fault queue, with the same syndrome is ignored like a known-poison hit. A
+match on an armed slot is a repeat. The slot then waits for the fault queue,
+and its way is ignored as well. The repair read reports in the same cycle as
+its response, so repair sees the same hits for its own row: a row whose only
+correctable ways are ignored gets a NOP, and a rewrite for another error
+writes an ignored way corrected and leaves it listed.
+
+When the repair response decides on a WRITE_ROW or DEF_WRITE, its corrected
+ways that were not ignored are recorded in the queue's table, one per cycle
+and lowest way first, with the syndromes of the repair read. A record takes
+the slot's own entry if it has one, else a free entry, else the oldest entry
+not waiting for the fault queue, and becomes the newest. A repair that
+corrects three ways of a row thus remembers the two highest.
+
+A new record waits for its write. We delay our own request handshake by
+three cycles to tell our cycle-3 slots from those of the other agents. Say
+our write passes cycle 3 in cycle w. A report leaves cycle 7 four cycles
+after its read, so reports that arrive up to w + 4 were read up to w, and
+those reads saw the old row. We therefore wait four cycles and arm the
+remembered slots at the end of w + 4. The first report that can be a repeat
+arrives in w + 5, from a read in w + 1. With the write issued in cycle 100,
+for example, searches issued up to cycle 100 report in cycles 104 to 107 and
+never count, and a search issued in cycle 101 reports in 108 and can. The
+next repair response comes at least nine cycles after our write is issued,
+so a single arm pulse serves the one batch that can be waiting.
+
+Updates are snooped in cycle 3. A WRITE_ROW of another agent drops the
+remembered and listed slots of its bank and set in the ways it does not write
+raw, and a DEF_WRITE of another agent drops the entry of its family and VRF.
+A fault-queue add of kind UNCORR or FLUSH drops its slot too, so a slot is
+never both in a stuck list and in the known-poison list. A sweep clears
+everything, from its start until ``sweeping`` falls.
+
+A slot waiting for the fault queue is offered through the fault queue feed
+of wtn_ecc (the add registers, with kind STUCK), one slot at a time and
+lowest queue first. Uncorrectable ways and flush-check faults go first, and
+no offer is made while a repair read is out. The answer comes in the next
+cycle. When the fault queue takes the slot, either as a new entry or because
+the slot is already queued, the slot moves into its stuck list (into its own
+entry if it is listed with another syndrome, else into a free one) and
+``cnt_stuck`` pulses. A slot whose stuck list is full is not offered. In
+both full cases FAULT_STAT counts the loss (a full fault queue also raises
+``fault_overflow``), the slot leaves the table, and its row is pushed to its
+repair queue on a push port of its own, so it is repaired like a fresh flip
+and remembered again. An offer does not hold back the next repair, which
+waits only for uncorrectable and flush-check adds.
+
+A bank queue thus has a second push port for these rows behind the report,
+and the default queue takes three pushes per cycle: a returned row first,
+then both families of the report. A scrub read that finds both default
+entries of a VRF bad queues both (IPv4 first). Each entry is checked against
+the known-poison list, the stuck list and the row under repair for its own
 family, and with one free place the IPv6 report is the one dropped.
 
 wtn_ecc transactions are short: a repair is a read, a wait of seven cycles for

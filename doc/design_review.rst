@@ -8,10 +8,11 @@ plan added the cases R1 to R6. The insert engine and its displacement walk
 were reviewed in the same way, which added R7 to R12. R13 to R16 are faults
 found later in the dense-fill results and in the known-issues list, fixed in
 the same way, and R17 to R20 come from a review of disabled searches and of
-slots with stuck bits. R21 is a fault of the gate-level simulation and R22
-a fault of the layout constraints, found when make gatesim and make pnr
-failed. Each row gives the failing case, its severity, the fix now
-in the specification, and the test or run that covers it.
+slots with stuck bits. DR9 comes from a review of the stuck-slot rule that
+now fixes R20. R21 is a fault of the gate-level simulation and R22 a fault of
+the layout constraints, found when make gatesim and make pnr failed. Each row
+gives the failing case, its severity, the fix now in the specification, and
+the test or run that covers it.
 
 ========= ======================================================= ======== ============================================= ======================
 Case      Failing case                                            Severity Fix                                           Covered by
@@ -54,6 +55,13 @@ DR8       make pnr at two banks of 512 sets keeps the 128-entry    medium   the 
                                                                             make pnr lays out each unit at the pnr size   make pnr (units),
                                                                             from the one config and SDC, and the whole    make gatesim
                                                                             netlist is simulated at gate level
+DR9       A flip in a hot row is repaired in cycle t. Searches    high     a report counts only if its read came after   ecc unit cases
+          that read the row in t-2 and t-1 report after the                the repair write: slots are armed four        stuck_*, top-level
+          repair, so a naive "reported again after repair" rule            cycles after the write passes cycle 3; a      top_stuck
+          lists a clean slot as stuck. A second flip in another            repeat must name the repaired bit by its
+          bit of a recently repaired slot is taken for stuck and           syndrome, so another bit is repaired as a
+          never repaired. Stuck slots fill the known-poison list.          fresh flip; stuck slots have lists of their
+                                                                           own and never enter the known-poison list
 R1        VRF 7's default row shares check bits between families.  high     separate check bits and RAMs per family, so   top_ecc (default
           An IPv6 flip is never repaired, a second flip makes the           a write of one family never touches the       flips, an IPv4 write
           row uncorrectable, and rewriting the IPv4 half hides              other; default entries are repaired,          beside a bad IPv6
@@ -118,11 +126,13 @@ R18       FLUSH_VRF over a slot that does not take its write      high     each 
 R19       A correctable slot listed after a flush check is        low      repair writes listed ways raw and makes no    ecc (check fault)
           re-encoded by the next repair of its row, which drops            write when only listed ways are correctable
           it from the list, and its reports start again.
-R20       A stuck bit in a row that searches hit is reported by   medium   none in the RTL: the row holds one queue      ecc (check fault),
-          every read after each repair, so repair rewrites it              place and queues are served in turn, so       top_hard_churn_reduced
-          once per report and commands fall back to their flood            other rows keep the 4,096-cycle bound and
-          figures. A verify read per repair would break the                commands keep their stated bounds; the
-          4,096-cycle bound.                                               behaviour is stated in the specification
+R20       A stuck bit in a row that searches hit is reported by   medium   each repair queue remembers its last two      ecc unit cases
+          every read after each repair, so repair rewrites it              corrected slots with their syndromes; a       stuck_*, top-level
+          once per report and commands fall back to their flood            report of the same bit read after the         top_stuck, ecc (check
+          figures. A verify read per repair would break the                repair write enters the fault queue (kind     fault),
+          4,096-cycle bound.                                               STUCK) and a stuck list, and later reports    top_hard_churn_reduced
+                                                                           of that bit are ignored until an update;
+                                                                           no verify read
 R21       tb_top_smoke on the pnr-size netlist in Verilator with  medium   none in the RTL: gate_smoke runs the netlist  make gatesim
           the platform's cell models returns tag 0003 where 0000           with Liberty-function cells, gate_rtl runs    (gate-rtl,
           is expected, at the right latency, while the RTL                 the RTL as synthesis reads it, and            gate-smoke,

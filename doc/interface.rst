@@ -586,7 +586,8 @@ with a VRF out of range, answer SLVERR. A
 default-table access waits for the init sweep and then takes one maintenance
 cycle; DEF_STATUS.busy is 1 until it has been made. Fault queue entries for
 the default table use bank NUM_BANKS for IPv4 and NUM_BANKS+1 for IPv6, with
-the VRF as set and way 0. FAULT_HEAD.kind tells why the slot was entered:
+the VRF as set and way 0. FAULT_HEAD reads 0 while the fault queue is empty.
+Its kind field tells why the slot was entered:
 
 ==== =========== ===================================================
 kind Name        Entered because
@@ -847,8 +848,10 @@ say) is a fresh flip and is repaired as usual.
 A repeat makes the slot stuck. The slot is entered in the fault queue with
 kind STUCK and, once the fault queue has taken it, in the stuck list of its
 repair queue, which holds STUCK_DEPTH = 2 slots (34 at full size, 6 at the
-reduced size) apart from the known-poison list. COUNTER STUCK counts the
-slots listed. From then on a report of a listed slot that names its listed
+reduced size) apart from the known-poison list. A slot that is still waiting
+in the fault queue from an earlier entry counts as taken, so it is listed
+without a second entry. COUNTER STUCK counts the slots listed, so it can
+exceed the STUCK entries that software pops. From then on a report of a listed slot that names its listed
 bit is ignored, in the same way as a report of a known-poison slot. Repair
 still rewrites the slot with the rest of its row when it repairs another
 error there, and it leaves the slot listed. Any other error in a listed slot

@@ -14,20 +14,7 @@ tallies of ``make test``, ``make regress``, ``make formal`` and
 ``make coverage`` count it apart, so it does not fail CI, and they say so
 when it passes again.
 
-========================= =====================================================
-Test                      Reason
-========================= =====================================================
-slot_leak_resident        The DELETE half of the no-leak proof, from a table
-                          holding the route, is undecided at step 24 (smtbmc
-                          with yices). ``make formal-long`` only.
-top_hard_churn_seed2      On seed 2 the stuck default entries keep repair busy
-                          from the start, as in the worst case of the flush
-                          bound, so the 100 operations take 290,629 cycles and
-                          the closing FLUSH_VRF was still open after 4,900,000
-                          cycles (bound 20,127,144) when the run reached its
-                          3,600 s limit, with no check failed.
-                          ``make regress``.
-========================= =====================================================
+No test or proof is listed at present.
 
 Sign-off
 --------
@@ -78,9 +65,11 @@ Proof limits
   FLUSH_VRF bound is checked by SVA and by the hard-fault tests, not proved.
 - The no-leak proof (proof 4) runs on ``wtn_top`` with the register block,
   ``wtn_ecc`` and the searches cut and the SECDED code passed through. From
-  empty banks (depth 28) one INSERT completes and the next command starts. The
-  removal of every copy by a DELETE is not proved (slot_leak_resident above,
-  and an INSERT then a DELETE in one trace was undecided at step 31). That
+  empty banks (depth 28) one INSERT completes and the next command starts.
+  From a table holding a one-copy route, its DELETE completes and leaves no
+  copy within depth 26 (slot_leak_resident, ``make formal-long`` only). A
+  route of two copies is not complete within that depth, and an INSERT then a
+  DELETE in one trace was undecided at step 31. That
   every copy of a committed route is present is proved within slot_leak's
   depth and asserted by the leak checker in every top-level test.
 

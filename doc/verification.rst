@@ -194,7 +194,12 @@ top_flood    Single-bit flips injected without pause across many rows of every
              from its last beat, every flip must be corrected in place within
              4,096 cycles of the first search certain to read it (measured
              again from a later read when its report was dropped), and
-             DEF_CMD accesses within their stated wait.
+             DEF_CMD accesses within their stated wait. The injector never
+             flips a bit that repair has corrected again while the slot still
+             holds the word repair wrote, because the specification takes
+             such a second flip for a stuck bit. For default entries, which
+             these tests never update, a bit becomes free again once two
+             other default entries have been corrected since.
              ``top_flood_defaults`` flips both default entries of one VRF and
              has one scrub read find them, idle and under load, then two
              searches. ``top_flood_scrub`` checks the scrub pass time under
@@ -221,32 +226,36 @@ top_hard     Hard faults. ``top_hard_disabled`` flips and sticks bits in both
              cluster at full size) under saturating searches with the
              scrubber on. Every command must complete within its bound, the
              scrubber must keep its pass time (reduced size), and the run
-             ends with a flush of a VRF with stuck slots of its own. CI runs
-             the three at the reduced size and the first two at full size,
-             and ``make regress`` runs the full-size churn of 100 operations
-             (``top_hard_churn``). At full size the closing flush is most of
-             the run while a stuck default entry stays in error. Nearly every
-             search of its VRF reports it, so repair takes most of the
-             maintenance cycles and the flush waits behind it. On seed 1 the
-             flush took 1,137,058 cycles (bound 20,188,608) after 33,529 cycles
-             of churn, and 960 s of simulation on a loaded machine, so the test
-             has its own run limit of 3,600 s (``top_hard_churn_TIMEOUT``). The
-             400 operations run before took 694,000 cycles ahead of the flush.
-             On seed 2 repair is busy from the start, as in the worst case of
-             the flush bound, and the run does not end within that limit (see
-             ``doc/known_issues.rst``). The churn's cycle watchdog follows the
-             commands. At every last beat and every completion it is set to the
-             stated bounds of the commands still open, added one after another,
-             plus 20,000 cycles for the testbench's own steps, so a run that
-             stops making progress fails within that time, however long the
-             run. The harness's own wait for its oldest open command (400,000
-             cycles by default) is raised to the same sum, because the closing
-             flush under load outlasts it. The flush's whole bound is longer
-             than any wall-clock limit, so a sweep that stops in a set is
-             caught first by the flush checker, which bounds each set at 80,376
-             cycles (17 transactions of 4,728). The test writes its progress
-             out at once, every 50 operations and every 100,000 cycles of an
-             open flush.
+             ends with a flush of a VRF with stuck slots of its own. Every
+             fault-queue entry must have a kind that fits its slot's history,
+             and a last quiet window must see no repair and no write of any
+             stuck slot. CI runs the three at the reduced size and the first
+             two at full size, and ``make regress`` runs the full-size churn
+             of 100 operations (``top_hard_churn``) on three seeds. The
+             churn's cycle watchdog follows the commands. At every last beat
+             and every completion it is set to the stated bounds of the
+             commands still open, added one after another, plus 20,000 cycles
+             for the testbench's own steps, so a run that stops making
+             progress fails within that time, however long the run. The
+             harness's own wait for its oldest open command (400,000 cycles
+             by default) is raised to the same sum, and the flush checker
+             bounds each set at 80,376 cycles (17 transactions of 4,728). The
+             test writes its progress every 50 operations and every 100,000
+             cycles of an open flush.
+top_stuck    Stuck slots. One bit of a slot that searches read in most cycles
+             sticks a third of the way into a run of inserts, deletes and
+             modifies of other rows under saturating searches. The same
+             command sequence runs after a reset with no fault, and again with
+             the stuck bit in a /0 default entry read by every search of its
+             VRF. The slot must cost one repair, one fault-queue entry of kind
+             STUCK with its bank, set and way, COUNTER STUCK 1 and one write,
+             and a later scrub pass must change nothing. No command may take
+             more than 64 cycles longer than the same command without the
+             fault (one repair, one more read and one misaligned slot), every
+             command must keep its stated bound, and every result is checked
+             against the model with the error flag on searches that read the
+             slot. After an update of the row the slot must cost exactly one
+             more repair and one more STUCK entry.
 top_reset    Reset with searches, commands and stalled outputs in flight, and
              in the middle of a command packet. Every ready and valid output
              low during reset, no stale result or completion, an s_axil read
@@ -269,6 +278,8 @@ first FULL, dense fill      use case 3   at least 85%     top_fill
 maintenance slots per copy  walk bound   at most 19       top_walk, engines
 repair time                 use case 4   4,096 cycles     top_ecc, top_flood
 command time                interface    stated bound     top_flood, top_hard_churn
+command time, stuck slot    interface    no-fault + 64    top_stuck
+repairs per stuck slot      interface    exactly one      ecc_stuck, top_stuck
 flush time                  interface    stated bound     top_hard_flush
 grant wait per agent        interface    stated bound     sched
 scrub pass time             interface    rate x sets      top_flood_scrub
@@ -296,6 +307,13 @@ in the same cycle (a read beside a write at every offset of the access timing,
 FAULT_POP beside a read and a new fault, CNT_CLEAR beside every counter's
 increment, a write-1-to-clear beside a new event, CTRL.enable set again while
 busy, DEF_ADDR and DEF_DATA refused while a default access is busy).
+``ecc_stuck`` runs the stuck-slot cases against the bench's own model of
+the rule: a stuck bit costing one repair and one STUCK entry while thousands
+of reports follow, a probe search at every offset from ten cycles before to
+three after the repair's write (only reads after the write may list the
+slot), a flip of another bit of a repaired or listed slot, updates between
+the repair and the repeat, the memory of two corrected slots per queue, a
+full stuck list and a full fault queue, and stuck default entries.
 ``csr_fault`` runs the fault queue against a queue model for 200,000 random
 cycles, with pops, pushes of the head's slot and pushes into a full queue.
 
@@ -358,8 +376,8 @@ slot_leak (4)       a slot holding a copy of R means  abc bmc3, depth 28    ``wt
                     unless its own DELETE or MODIFY
                     is in flight
 slot_leak_resident  the same                          smtbmc yices, bmc     as slot_leak, but R starts committed,
-(4)                                                   depth 26, undecided   each copy in one way of its candidate
-                                                      from step 24 (long)   rows, the other slots free, and the
+(4)                                                   depth 26 (long)       each copy in one way of its candidate
+                                                                            rows, the other slots free, and the
                                                                             commands are DELETEs of R; the DELETE
                                                                             of a one-copy R completes by cycle 24
 cmd_order (5)       each command completes exactly    smtbmc k-induction,   engines free, each done only while it
@@ -376,11 +394,12 @@ starts from empty banks and takes any IPv4 INSERT, DELETE and MODIFY, and
 within its depth one INSERT completes and the next command starts.
 slot_leak_resident starts with R committed and runs DELETEs of R, so a DELETE
 completes inside the depth and the banks are then checked to hold no copy of
-R. It passes steps 0 to 23 in 11 minutes, but step 24, the first in which the
-DELETE can have completed, was still undecided when the run was stopped 9
-minutes later, so the DELETE half of the property is not proved. On a copy of
-the RTL whose DELETE leaves the entry in place, the same run with its first 23
-steps skipped fails at step 24 within a minute. The cycles given were found by
+R. It passes all 26 steps in about 29 minutes under ``make formal-long``'s
+limit of an hour, steps 24 and 25, the first in which the DELETE can have
+completed, taking 9 and 16 minutes, so the DELETE half of the property is
+proved for a one-copy R within that depth. On a copy of the RTL whose DELETE
+leaves the entry in place, the same run with its first 23 steps skipped fails
+at step 24 within a minute. The cycles given were found by
 cover runs with smtbmc yices, run by hand.
 
 In one trace from empty banks, an INSERT of R and then a DELETE of R need
