@@ -61,8 +61,12 @@ in detailed routing in both of their attempts (see the known issues).
 - Memory errors: repair queues per bank and for the default table, the
   background scrubber, the fault queue and the known-poison list. Slots that
   read wrong after every write (stuck bits) are handled as the specification's
-  hard-fault rules state: repair writes listed slots back raw, and no agent
-  livelocks on them.
+  hard-fault rules state, and no agent livelocks on them. A slot whose
+  repaired bit reads wrong again after the repair's write is listed as stuck:
+  it costs one repair and one fault-queue entry of its own kind
+  (FAULT_HEAD.kind), COUNTER STUCK counts it, and its later reports of that
+  bit are ignored until an update rewrites it, while any other error in it is
+  still repaired.
 - SymbiYosys proofs at the reduced size of the five properties of the
   requirements, each with the same property as concurrent SVA in a bound
   checker that runs in every Verilator test.
@@ -104,8 +108,9 @@ and CPU time. What CI leaves out, for time:
 - seeds: every test runs on seed 1. `make regress` also runs top_lookup,
   top_churn, top_corner, top_ecc, top_flood, top_flood_defaults,
   top_flood_scrub and top_hard_churn on seeds 2 and 3 (`<test>_seed2`,
-  `<test>_seed3`). All sixteen of these runs have passed except
-  top_hard_churn_seed2 (see the known issues).
+  `<test>_seed3`). All sixteen of these runs have passed, the two of
+  top_hard_churn on the present RTL and the others on the RTL before the
+  stuck-slot rule.
 - mutants: CI runs 30 of the 64 rows (`mutants/ci_rows.txt`), at least one in
   every unit of more than 100 lines and half of them control rows; the rows on
   the other top-level tests, the full-size unit runs and the other engines rows
@@ -130,11 +135,14 @@ register header. Every build product goes under `build/` (or `BUILD_DIR`).
 ## Measured results
 
 Every figure below was measured on seed 1 by the make target and test named
-in the last column. `make churn`, `make fill`, `make flood` and `make regress`
-ran on this release's RTL before its last change, which refuses DEF_ADDR and
-DEF_DATA writes while a default-table access is busy. Every test of `make
-test` and the tests that use the default-table window (csr, top_mgmt,
-top_flood_defaults on its three seeds) ran again after it.
+in the last column. `make churn`, `make fill`, `make flood`, the mutant rows
+not named below and the rest of `make regress` ran on the RTL before its last
+two changes: the stuck-slot rule in wtn_ecc (with the syndromes it takes from
+wtn_cmp and wtn_arb and the new register fields) and, before it, the refusal
+of DEF_ADDR and DEF_DATA writes while a default-table access is busy. They
+have not been run again since. Every test of `make test`, the proofs, the
+full-size hard-fault churn on three seeds, top_walk_ecc and the mutant rows
+of the changed units ran on the present RTL.
 
 | Figure | Requirement | Measured | Target, test |
 | --- | --- | --- | --- |
@@ -154,8 +162,9 @@ top_flood_defaults on its three seeds) ran again after it.
 | Repair during a flood of single-bit errors with commands and saturating searches | within 4,096 cycles of the reporting read | worst 2,539 cycles (top_flood), 3,114 cycles with the scrubber at rate 64 (top_flood_scrub) | `make regress`, top_flood, top_flood_scrub |
 | Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 4,268 (one copy), DELETE 9,740 (four copies), MODIFY 4,139 | `make regress`, top_flood |
 | FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,483 cycles over 119 rows idle, 134,668 loaded, every stuck way in the fault queue; reduced: 208 idle, 654 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
-| Commands with stuck bits in route rows, defaults and the scrubber under saturating searches | within their stated bounds | 3,000 operations, longest INSERT 3,372, DELETE 1,565, MODIFY 1,564 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 6,938 against 13,728 | `make regress`, top_hard_churn_reduced |
-| Closing FLUSH_VRF of the full-size hard-fault churn, 100 operations with stuck bits in routes and defaults under saturating searches | 4,728 (4,101 + n) + 48 cycles, every command within its bound | 1,137,058 of 20,188,608 cycles; longest INSERT 1,404, DELETE 1,741, MODIFY 1,132 cycles; at least 15 searches in all 1,170,817 16-cycle windows; 1,098,267 results checked | `make regress`, top_hard_churn |
+| Commands with stuck bits in route rows, defaults and the scrubber under saturating searches | within their stated bounds | 3,000 operations, longest INSERT 1,500, DELETE 925, MODIFY 876 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 604 against 12,968 | `make test`, top_hard_churn_reduced |
+| Closing FLUSH_VRF of the full-size hard-fault churn, 100 operations with stuck bits in routes and defaults under saturating searches | 4,728 (4,101 + n) + 48 cycles, every command within its bound | seed 1: 146,112 of 20,226,432 cycles (1,137,058 before the stuck-slot rule); longest INSERT 252, DELETE 141, MODIFY 124 cycles; at least 15 searches in all 154,586 16-cycle windows; 145,810 results checked. Seeds 2 and 3: 145,836 and 146,640 cycles | `make regress`, top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3 |
+| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 92, DELETE 60, MODIFY 44 cycles with and without the stuck bit in both cases (341 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 55,092 windows | `make test`, top_stuck |
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,968 flips and 11,427 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,085 cycles after the rate was written, bound 1,046,272 to 1,052,176 | `make flood`, top_flood_scrub_long |
