@@ -55,9 +55,9 @@ DR8       make pnr at two banks of 512 sets keeps the 128-entry    medium   the 
                                                                             make pnr lays out each unit at the pnr size   make pnr (units),
                                                                             from the one config and SDC, and the whole    make gatesim
                                                                             netlist is simulated at gate level
-DR9       A flip in a hot row is repaired in cycle t. Searches    high     a report counts only if its read came after   ecc unit cases
-          that read the row in t-2 and t-1 report after the                the repair write: slots are armed four        stuck_*, top-level
-          repair, so a naive "reported again after repair" rule            cycles after the write passes cycle 3; a      top_stuck
+DR9       A flip in a hot row is repaired in cycle t. Searches    high     a report counts only if its read came after   ecc_stuck (in-flight
+          that read the row in t-2 and t-1 report after the                the repair write: slots are armed four        probes, second flip,
+          repair, so a naive "reported again after repair" rule            cycles after the write passes cycle 3; a      full list), top_stuck
           lists a clean slot as stuck. A second flip in another            repeat must name the repaired bit by its
           bit of a recently repaired slot is taken for stuck and           syndrome, so another bit is repaired as a
           never repaired. Stuck slots fill the known-poison list.          fresh flip; stuck slots have lists of their
@@ -126,10 +126,10 @@ R18       FLUSH_VRF over a slot that does not take its write      high     each 
 R19       A correctable slot listed after a flush check is        low      repair writes listed ways raw and makes no    ecc (check fault)
           re-encoded by the next repair of its row, which drops            write when only listed ways are correctable
           it from the list, and its reports start again.
-R20       A stuck bit in a row that searches hit is reported by   medium   each repair queue remembers its last two      ecc unit cases
-          every read after each repair, so repair rewrites it              corrected slots with their syndromes; a       stuck_*, top-level
-          once per report and commands fall back to their flood            report of the same bit read after the         top_stuck, ecc (check
-          figures. A verify read per repair would break the                repair write enters the fault queue (kind     fault),
+R20       A stuck bit in a row that searches hit is reported by   medium   each repair queue remembers its last two      ecc_stuck, top_stuck,
+          every read after each repair, so repair rewrites it              corrected slots with their syndromes; a       ecc (check fault),
+          once per report and commands fall back to their flood            report of the same bit read after the         top_hard_churn on
+          figures. A verify read per repair would break the                repair write enters the fault queue (kind     three seeds and
           4,096-cycle bound.                                               STUCK) and a stuck list, and later reports    top_hard_churn_reduced
                                                                            of that bit are ignored until an update;
                                                                            no verify read
