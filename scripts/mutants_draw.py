@@ -26,6 +26,7 @@ UNIT_TESTS = {
     "wtn_ecc": "ecc",
     "wtn_ecc_fault": "ecc",
     "wtn_ecc_queue": "ecc",
+    "wtn_ecc_stuck": "ecc_stuck",
     "wtn_fifo": "cmd",
     "wtn_first_set": "ovf_reduced",
     "wtn_ins": "engines",
