@@ -446,9 +446,17 @@ they were split out of the insert engine (m31 to m34). The second draw
 of more than 100 lines first got the rows it lacked to hold two in the table,
 and the rest went to the units furthest below their share of the table by
 lines of logic, again half control. The RAM wrapper joined with its macro
-build (``ram_tiled``), which runs both the flop and the tiled shapes. Before
-the rows were committed, ``scripts/mutants.py --check`` applied each one and
-elaborated its test with slang.
+build (``ram_tiled``), which runs both the flop and the tiled shapes. The
+stuck-slot unit (wtn_ecc_stuck) came with the stuck-slot rule, and a third
+draw of two lines (``scripts/mutants_draw.py 2 --per-unit``) gave it one
+control and one data row (m65 and m66). Every other unit file of more than 100
+lines already held two rows, so the whole draw went to the new unit. Its rows
+name ``ecc_stuck``, which runs the stuck-slot cases on the ``ecc`` bench.
+Before the rows were committed, ``scripts/mutants.py --check`` applied each
+one and elaborated its test with slang. Unlike the earlier draws, m65 and m66
+were also run once before the commit that added them, with the outcomes below.
+The same draw from the table before it gives the same two rows, so the run
+could not have chosen them.
 
 A row leaves the table only if it does not build or its line is gone, and a
 later draw only adds rows. When another change moves a line, its row follows
@@ -471,7 +479,7 @@ touching the table.
 ============ ==================================================================
 Outcome      Rows
 ============ ==================================================================
-caught       m01 to m08, m10 to m16, m19 to m53 except m50 below, m56 to m64
+caught       m01 to m08, m10 to m16, m19 to m53 except m50 below, m56 to m66
 new test     m50 (``engines``, a two-way IPv6 insert where each candidate pair
              has one poisoned way)
 equivalent   m17, m54, m55, with the reasons and wrapper options in
@@ -479,20 +487,74 @@ equivalent   m17, m54, m55, with the reasons and wrapper options in
 waived       m09, m18 (``mutants/waivers.tsv``)
 ============ ==================================================================
 
-The table gives each row's outcome in the last run of every row on the
-current lines, ``make mutants MUTANT_IDS=all`` with two rows at a time
-(``MUTANT_JOBS=2``) and a build time-out of 7,200 s (``BUILD_TIMEOUT=7200``).
-Every test first passed on the unchanged design, and the 64 rows gave 59
-caught, 3 proved equivalent and 2 waived, with no error and no time-out. The
-runner counted 71.3 CPU minutes with the baselines, and ``make mutants`` took
-76 minutes of wall time and 71.3 CPU minutes of user and system time. The
-8-core machine ran layouts and other builds beside it, at a load average of
-18 to 39. The compiler cache already held most of the test builds, so the
-top-level rows that had passed the 2,400 s build time-out before took at most
-4 CPU minutes each here, and the longest row (m62) took 499 s of wall time.
-The last change to wtn_csr then moved the lines of m17, m24 and m27 down by
-one. Their rows followed the lines, and they were run again with the same
-outcomes (``make mutants MUTANT_IDS=m17,m24,m27``).
+The table gives each row's outcome in its last run. Rows m01 to m64 were all
+run on their lines of the time with ``make mutants MUTANT_IDS=all``, two rows
+at a time (``MUTANT_JOBS=2``) and with a build time-out of 7,200 s
+(``BUILD_TIMEOUT=7200``). Every test first passed on the unchanged design, and
+the 64 rows gave 59 caught, 3 proved equivalent and 2 waived, with no error
+and no time-out. The runner counted 71.3 CPU minutes with the baselines, and
+``make mutants`` took 76 minutes of wall time and 71.3 CPU minutes of user and
+system time. The 8-core machine ran layouts and other builds beside it, at a
+load average of 18 to 39. The compiler cache already held most of the test
+builds, so the top-level rows that had passed the 2,400 s build time-out
+before took at most 4 CPU minutes each here, and the longest row (m62) took
+499 s of wall time.
+
+The stuck-slot change then moved the lines of 19 rows in wtn_ecc,
+wtn_ecc_fault, wtn_csr, wtn_cmp, wtn_arb and wtn_top. Each row followed its
+line, checked with ``git blame`` as above. We ran again, on the current lines
+of this tree, the rows of every unit that the change touched and of the units
+next to them (the ECC engine with its queue and fault units, the registers, the
+compare and its bank unit, the arbiter, the SECDED decoder and the top level),
+and the two new rows, 27 rows in all. We also ran the seven rows whose tests
+or whose design under test changed with it (m08, m16, m18, m40, m41, m58 and
+m59). Like every row in this section, these are deliberate test bugs, each
+applied to a copy and never to the product. Every test first passed on the
+unchanged design, and the outcomes are in the table below. The other 32 rows
+were not run again, because neither their units nor their tests changed and
+the constants that the change added are not used there. Their outcomes are
+those of the run of every row above.
+
+===================== ============== ====================== ==================
+Rows                  Unit           Test                   Outcome
+===================== ============== ====================== ==================
+m15, m43, m44, m45    wtn_ecc        ``ecc``                caught
+m11, m14              wtn_ecc_fault  ``ecc``                caught
+m10, m46              wtn_ecc_queue  ``ecc``                caught
+m65, m66              wtn_ecc_stuck  ``ecc_stuck``          caught
+m24, m27              wtn_csr        ``csr``                caught
+m17                   wtn_csr        ``csr``                proved equivalent
+m40, m41              wtn_csr_check  ``csr``                caught
+m23, m37              wtn_cmp        ``cmp_reduced``        caught
+m39                   wtn_cmp_bank   ``cmp_reduced``        caught
+m38                   wtn_cmp_bank   ``cmp_full``           caught
+m16                   wtn_cmp_entry  ``cmp_reduced``        caught
+m35, m36              wtn_arb        ``arb_reduced``        caught
+m56, m57              wtn_secded_dec ``secded``             caught
+m60                   wtn_top        ``top_smoke_reduced``  caught
+m61, m62, m64         wtn_top        ``top_lookup_reduced`` caught
+m63                   wtn_top        ``top_ecc_reduced``    caught
+m03                   wtn_top        ``top_mgmt``           caught
+m08                   wtn_sched      ``top_smoke_reduced``  caught
+m18                   wtn_sched      ``top_smoke_reduced``  waived
+m58                   wtn_slot_pipe  ``top_smoke_reduced``  caught
+m59                   wtn_slot_pipe  ``top_lookup_reduced`` caught
+===================== ============== ====================== ==================
+
+The 34 rows gave 32 caught, 1 proved equivalent (m17) and 1 waived (m18), with
+no error and no time-out. m60 and m58 hit the cycle watchdog of
+``top_smoke_reduced``, and every other caught row failed a check of its
+testbench or a bound assertion. No row of wtn_ecc and its queue and fault
+units survived ``ecc``, so none of them needed ``ecc_stuck``. The rows ran two
+at a time (``MUTANT_JOBS=2``) with a build time-out of 7,200 s. The full-size
+rows m38 and m03 ran one after the other, each under the lock that keeps
+full-size builds apart, and the seven ran one at a time beside m03. The runner
+counted 73.0 CPU minutes with the baselines (46.3 for the 25 rows on reduced
+and unit tests, 2.5 for m38, 12.8 for m03 and 11.4 for the seven), equal to
+the user and system time of the ``make mutants`` runs, and they took 24
+minutes of wall time on the 8-core machine at a load average of 4 to 9 from
+other work. The longest row was m03 (381 CPU seconds, 216 s of wall time), and
+the two ``ecc_stuck`` rows took 81 and 80 CPU seconds.
 
 Two rows of the second draw first named a test that cannot see them. The
 four-way compare of m38 is only built with four ways, so m38 names
@@ -532,28 +594,31 @@ builds costs far more, because the testbench classes are compiled again for
 every copy, and on a loaded machine those builds can pass the 2,400 s build
 time-out (``BUILD_TIMEOUT``), which counts as an error and never as a catch.
 
-CI runs the 30 rows of ``mutants/ci_rows.txt``. Every unit file of more than
+CI runs the 31 rows of ``mutants/ci_rows.txt``. Every unit file of more than
 100 lines has at least one of them, 15 are control rows, and all are on unit
-tests and ``top_smoke_reduced``. Six units are driven only by the ``engines``
-test (the insert and delete engines, the walk, the pick, the class choice and
-the sequencer), so six of the rows are engines rows. Where a unit has several
-caught rows on such tests, CI takes the one that rebuilt and ran in the least
-CPU time, which put m11, m33, m41 and m43 in place of m14, m32, m40 and m45.
-In CI the copies are built as ``make test COVERAGE=1`` built the tests
-(``MUTANT_COVERAGE=1``), and the runner lets one build of each test finish
-before the other rows of that test start. A copy then compiles again only the
-few C++ files that its row changes and takes the rest from the compiler cache
-of the test run. A row that changes more of the generated code costs more, so
-m20 and m32 took about 115 CPU seconds each against 23 to 49 for the other
-engines rows. The 36 rows of the units with a choice were first run this way
-with ``MUTANT_IDS``, one at a time, and each was caught or proved equivalent
-(m54, m55). In a ``.ci/run`` on a clean clone with an empty compiler cache,
-four rows at a time on an 8-core machine at a load average of about 5, the 30
-rows took 9.7 CPU minutes with the baselines and 2.4 minutes of wall time, and
-gave 29 caught and 1 proved equivalent (m55).
-The rows on ``top_lookup_reduced``, ``top_ecc_reduced``, ``top_mgmt``,
-``cmp_full`` and ``engines_full`` and the other engines rows run with ``make
-mutants MUTANT_IDS=all``.
+tests and ``top_smoke_reduced``. The stuck-slot unit added the 31st row (m66,
+the cheaper of its two rows), which builds the ``ecc`` bench again for
+``ecc_stuck`` as an ``ecc`` row does. Six units are driven only by the
+``engines`` test (the insert and delete engines, the walk, the pick, the class
+choice and the sequencer), so six of the rows are engines rows. Where a unit
+has several caught rows on such tests, CI takes the one that rebuilt and ran
+in the least CPU time, which put m11, m33, m41 and m43 in place of m14, m32,
+m40 and m45. In CI the copies are built as ``make test COVERAGE=1`` built the
+tests (``MUTANT_COVERAGE=1``), and the runner lets one build of each test
+finish before the other rows of that test start. A copy then compiles again
+only the few C++ files that its row changes and takes the rest from the
+compiler cache of the test run. A row that changes more of the generated code
+costs more, so m20 and m32 took about 115 CPU seconds each against 23 to 49
+for the other engines rows. The 36 rows of the units with a choice were first
+run this way with ``MUTANT_IDS``, one at a time, and each was caught or proved
+equivalent (m54, m55). In a ``.ci/run`` on a clean clone with an empty
+compiler cache, four rows at a time on an 8-core machine at a load average of
+about 5, the 30 rows before m66 took 9.7 CPU minutes with the baselines and
+2.4 minutes of wall time, and gave 29 caught and 1 proved equivalent (m55).
+The 31 rows have not yet been run in ``.ci/run``. The rows on
+``top_lookup_reduced``, ``top_ecc_reduced``, ``top_mgmt``, ``cmp_full`` and
+``engines_full`` and the other engines rows run with ``make mutants
+MUTANT_IDS=all``.
 
 Cover points
 ------------
