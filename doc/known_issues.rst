@@ -19,26 +19,30 @@ No test or proof is listed at present.
 Sign-off
 --------
 
-- ``make pnr`` has not passed, so the release is not signed off. Ten of the
-  twelve units are routed with every criterion met. wtn_ovf (20,463 cells)
-  and wtn_ins (30,015 cells) stopped in detailed routing in both of their
-  attempts, on a shared machine that ran out of memory with several layouts
-  at once. Their best figures, after global routing, are +1,479.7 ps setup
-  and +20.8 ps hold (wtn_ovf) and +1,226.8 ps and +38.6 ps (wtn_ins)
-  (``doc/signoff.rst``).
-- The pnr-size netlist is not proved equal to the RTL in full (``make
-  gate-equiv``). 21,447 of the miter's 21,797 outputs are proved, and the 350
-  left, SECDED-corrected data and error flags of wtn_cmp stage 6, ran out
-  their time limits with no difference found. The proof was taken on the
-  netlist before the last wtn_csr change and was run step by step, not as one
-  run of the target. The netlist of this release passes top_smoke and the
-  reset check (``make gatesim``), which are simulations, not a proof.
+- ``make pnr`` has not passed on the present RTL, so the release is not signed
+  off. Eleven of the twelve units are routed on it with every criterion met.
+  wtn_arb's layout is of the RTL before the stuck-slot rule, which added a
+  ten-bit register of default-entry syndromes to it. That layout passed, but
+  the present wtn_arb has not been laid out (``doc/signoff.rst``).
 - The full-size synthesis of ``make synth`` (443,966 cells, +917.1 ps at WC)
-  was run before the last two RTL changes, the reset of ``cur_def_reg`` in
-  wtn_ecc and the refusal of DEF_ADDR and DEF_DATA writes while a default
-  access is busy in wtn_csr. It was not run again, because it takes 85
-  minutes and most of the machine's memory. ``make synth-pnr``, the unit
-  layouts and the gate-level checks were run on this RTL.
+  was run before the last three RTL changes: the reset of ``cur_def_reg`` in
+  wtn_ecc, the refusal of DEF_ADDR and DEF_DATA writes while a default access
+  is busy, and the stuck-slot rule, which adds about 3,500 cells to wtn_ecc
+  and the syndrome registers to wtn_cmp at the pnr size and more at full
+  size. It was not run again, because it takes 85 minutes and most of the
+  machine's memory. ``make synth-pnr`` and ``make gatesim`` were run on the
+  present RTL and pass.
+- ``make regress`` (but for the tests named in the README), ``make churn``,
+  ``make fill``, ``make flood`` and the mutant rows of the units that the
+  stuck-slot change left alone were run on the RTL before that change, and
+  not since.
+- The pnr-size netlist is not proved equal to the RTL in full (``make
+  gate-equiv``). 21,447 of the miter's 21,797 outputs were proved on an older
+  netlist, and the 350 left, SECDED-corrected data and error flags of wtn_cmp
+  stage 6, ran out their time limits with no difference found. It was run step
+  by step, not as one run of the target, and not on the present netlist. The
+  present netlist passes top_smoke and the reset check (``make gatesim``),
+  which are simulations, not a proof.
 
 Departures from the requirements
 --------------------------------
@@ -76,17 +80,21 @@ Proof limits
 Weaknesses
 ----------
 
-- A stuck bit in a row that searches read often is rewritten by repair after
-  every report, so commands fall to their repair-flood figures, and repair
-  never enters a correctable stuck slot in the fault queue. Only a FLUSH_VRF
-  check read does (design review R20). A stuck default entry is reported by
-  nearly every search of its VRF. In the full-size hard-fault churn repair
-  then takes 88% (seed 1) to 99% (seed 2) of the maintenance cycles during the
-  closing FLUSH_VRF, which took 1,137,058 cycles on seed 1 against a bound of
-  20,188,608, and on seed 2 the sweep advanced about 29 sets per 100,000
-  cycles, on course for about 15 million cycles (47 ms). Every command stays
-  within its stated bound, but no rate limit holds back a row that is
-  reported again right after its own repair.
+- A stuck bit costs one repair only while its repair queue corrects fewer
+  than two other slots before the next read of it, and each repair queue lists
+  at most two stuck slots. A bank with a third stuck slot, or a stuck slot
+  read only by the scrubber in a bank with steady flips, is repaired once per
+  report as before, and commands then fall towards their flood figures while
+  searches keep reading it.
+- A second flip of the bit that repair has just corrected is taken for a
+  stuck bit, so the slot keeps the flip, reads corrected with the error flag,
+  and stays in the fault queue until software or an update rewrites it. The
+  flood tests therefore never flip such a bit again, which left 16,125 of
+  their draws at the reduced size to other bits and slots.
+- COUNTER STUCK counts a slot each time it is listed, and a slot listed again
+  after an update while its first entry still waits in the fault queue gets
+  no second entry, so the counter can exceed the STUCK entries popped (345
+  against 293 in the reduced hard-fault churn).
 - A flip that lands in a row between a flush's write and its check read is
   reported as a stuck slot and put on the known-poison list until a
   WRITE_SLOT clears it.

@@ -272,12 +272,13 @@ Results
 ================================================ ============================================ ==========================
 Figure                                           Measured                                     Make target
 ================================================ ============================================ ==========================
-pnr size, whole, before placement                118,897 cells, 30,647.7 um2, 24 macros,      ``make synth-pnr``
-                                                 worst setup slack +1,544.9 ps at WC, TNS 0
+pnr size, whole, before placement                120,709 cells, 31,021.5 um2, 24 macros,      ``make synth-pnr``
+                                                 worst setup slack +1,578.6 ps at WC, TNS 0,
+                                                 5 minutes at a peak of 1.3 GB
 gate_rtl                                         passes, 3,135 searches, 2,321 hits,          ``make gatesim``
                                                  799 misses, 0 errors
 gate_smoke on the netlist above                  passes, 3,135 searches, 2,321 hits,          ``make gatesim``
-                                                 799 misses, 0 errors, 212 s to build the
+                                                 799 misses, 0 errors, 174 s to build the
                                                  model and run
 gate_reset on that netlist                       passes, s_search_ready rises 516 cycles      ``make gatesim``
                                                  after reset (init sweep of 512 sets)
@@ -286,61 +287,64 @@ netlist against RTL                              not proved in full, 21,447 of 2
                                                  stage 6 undecided
 ================================================ ============================================ ==========================
 
-The netlist of the first four rows is that of this release's RTL. The
-equivalence figures were taken on the netlist of the RTL before the last
-change to wtn_csr (a write of DEF_ADDR or DEF_DATA refused while a default
-access is busy, 118,064 cells), whose wtn_cmp is the same. gate_rtl,
-gate_smoke and gate_reset passed on that netlist too, with the same counts.
+The netlist of the first four rows is that of the present RTL, with the
+stuck-slot rule. The equivalence figures were taken on an older netlist, of
+the RTL before the refusal of DEF_ADDR and DEF_DATA writes while a default
+access is busy and before the stuck-slot rule (118,064 cells). Its wtn_cmp
+lacks the syndrome registers of the present one, so those figures say nothing
+of the present netlist. gate_rtl, gate_smoke and gate_reset passed on the two
+netlists between them too, with the same counts.
 
 Unit layouts
 ------------
 
 The units were laid out by ``make pnr`` and its per-unit target, and their
-figures were printed by ``scripts/pnr_report.py``. ``make pnr PNR_JOBS=3
-PNR_CORES=2`` started wtn_key, wtn_ovf and wtn_ins, the largest, and a second
-``make pnr`` took the six smaller units one at a time. To fit the machine's
-memory, wtn_arb, wtn_del, wtn_ecc, wtn_cmp and wtn_csr (after its last RTL
-change) were then run by ``make pnr-unit-<unit>`` as room came free. Up to
-seven layouts shared the eight cores with simulations and CI runs at a load
-of 9 to 48, so the minutes below are far longer than on a quiet machine.
+figures were printed by ``scripts/pnr_report.py``. Twelve units were laid out
+in two rounds. In the first, up to seven layouts shared the eight cores with
+simulations and CI runs at a load of 9 to 48, and eight units were routed on
+RTL that the later change to wtn_ecc left alone. wtn_csr, wtn_arb, wtn_cmp and
+wtn_ecc were routed there too, but on RTL from before the stuck-slot rule. In
+the second round at most two layouts ran at once, each on three cores
+(``make pnr PNR_JOBS=2 PNR_CORES=3`` for wtn_ins and wtn_ovf, then
+``make pnr-unit-<unit> PNR_CORES=3`` for the changed units one at a time as
+room came free), beside at most two simulations, at a load of 4 to 11. The
+minutes below are wall time of the flow's steps, and the round column says
+which round each figure comes from.
 
-============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
-Unit           Area um2 Util % Cells  Macros Setup WC Hold WC Setup BC Hold BC Nets   Unrouted DRC   Minutes Peak MB
-============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
-wtn_sched      21.4     43.1   186    0      +1,498.1 +91.6   +1,706.9 +52.6   199    0        0     3.5     1,048
-wtn_bank       6,559.4  40.5   1,853  4      +2,269.0 +34.8   +2,371.3 +13.3   2,716  0        0     41.1    4,107
-wtn_cmd        584.0    43.2   4,154  0      +1,655.8 +62.9   +1,775.4 +47.5   4,402  0        0     30.8    3,282
-wtn_arb        2,316.0  41.0   5,810  16     +1,544.0 +37.5   +1,796.2 +13.8   6,333  0        0     59.5    6,158
-wtn_slot_pipe  1,511.6  48.2   7,426  0      +2,002.8 +35.0   +2,236.0 +24.2   8,430  0        0     53.2    3,290
-wtn_ecc        1,260.5  42.6   9,675  0      +1,340.2 +79.1   +1,975.0 +48.5   10,374 0        0     45.4    3,474
-wtn_csr        1,030.9  41.6   8,185  0      +1,485.8 +57.7   +1,753.0 +42.4   8,580  0        0     53.0    3,085
-wtn_del        1,394.1  45.0   10,077 0      +1,404.9 +70.6   +1,973.0 +34.6   11,266 0        0     79.3    4,577
-wtn_key        1,492.8  41.0   11,841 0      +1,002.6 +37.3   +1,794.7 +27.3   12,138 0        0     189.5   4,238
-wtn_cmp        2,164.1  43.5   15,121 0      +1,254.4 +36.7   +1,945.0 +33.8   16,306 0        0     65.6    5,435
-============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= ======= =====
+Unit           Area um2 Util % Cells  Macros Setup WC Hold WC Setup BC Hold BC Nets   Unrouted DRC   Minutes Peak MB Round
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= ======= =====
+wtn_sched      21.4     43.1   186    0      +1,498.1 +91.6   +1,706.9 +52.6   199    0        0     3.5     1,048   1
+wtn_bank       6,559.4  40.5   1,853  4      +2,269.0 +34.8   +2,371.3 +13.3   2,716  0        0     41.1    4,107   1
+wtn_cmd        584.0    43.2   4,154  0      +1,655.8 +62.9   +1,775.4 +47.5   4,402  0        0     30.8    3,282   1
+wtn_slot_pipe  1,511.6  48.2   7,426  0      +2,002.8 +35.0   +2,236.0 +24.2   8,430  0        0     53.2    3,290   1
+wtn_csr        1,066.1  41.3   8,487  0      +1,624.1 +76.3   +1,767.5 +43.5   8,884  0        0     12.5    3,518   2
+wtn_del        1,394.1  45.0   10,077 0      +1,404.9 +70.6   +1,973.0 +34.6   11,266 0        0     79.3    4,577   1
+wtn_key        1,492.8  41.0   11,841 0      +1,002.6 +37.3   +1,794.7 +27.3   12,138 0        0     189.5   4,238   1
+wtn_ecc        1,752.9  41.6   13,178 0      +1,066.7 +79.3   +1,833.8 +48.0   13,927 0        0     21.9    4,820   2
+wtn_cmp        2,205.3  43.7   15,244 0      +1,394.2 +35.1   +2,001.6 +31.0   16,422 0        0     39.1    5,921   2
+wtn_ovf        3,099.4  40.9   19,935 0      +1,478.0 +56.3   +1,995.4 +23.3   19,947 0        0     86.9    8,465   2
+wtn_ins        4,015.6  40.9   29,181 0      +1,249.6 +72.5   +1,916.4 +39.0   29,988 0        0     114.0   10,193  2
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= ======= =====
 
 Slack is in ps. The minutes are the wall time of the flow's steps and the
-peak is the largest memory of any step. These ten units pass. None of them
-needed hold repair in the clock-tree step.
+peak is the largest memory of any step. These eleven units pass on the
+present RTL. None of them needed hold repair in the clock-tree step.
 
-The other two have no routed figure. wtn_ovf and wtn_ins were each laid out
-twice, and both attempts of each stopped in detailed routing. Their figures
-after global routing, the worst setup and hold slack of the flow's own
-global-route report, are their best.
+wtn_arb has no layout of the present RTL yet. Its layout of the RTL before
+the stuck-slot rule, which differs only in the ten-bit register of the
+default entries' syndromes, passed with 5,810 cells and 16 macros, setup
++1,544.0 ps (WC) and +1,796.2 ps (BC), hold +37.5 ps and +13.8 ps, no
+unrouted net and no router DRC, in 59.5 minutes at a peak of 6,158 MB. That
+figure is no sign-off of the present RTL, so ``make pnr`` has not passed.
 
-============== ====== ======== ======= =========================================================
-Unit           Cells  Setup    Hold    Where the run stood
-============== ====== ======== ======= =========================================================
-wtn_ovf        20,463 +1,479.7 +20.8   detailed routing, first pass 60% done with 3,654
-                                       violations after 50 minutes, at 5.5 GB, stopped because
-                                       the machine ran out of memory
-wtn_ins        30,015 +1,226.8 +38.6   detailed routing, stopped in pin access to leave room
-                                       for the smaller units
-============== ====== ======== ======= =========================================================
-
-The cell counts of wtn_ovf and wtn_ins are those after the flow's synthesis.
-wtn_ins maps to 30,015 cells against about 20,700 in the generic count of
-``make synth-units-pnr``.
+wtn_ovf and wtn_ins had each stopped twice in detailed routing in the first
+round, when the machine ran out of memory with several layouts at once. On
+their own they routed at the first try: wtn_ins's router went from 11,802
+violations after its first pass to none after its eighth, in 9.7 GB. The stuck-slot
+rule added 3,503 cells to wtn_ecc (9,675 before) for the remembered slots and
+stuck lists of its three repair queues, and 123 to wtn_cmp (15,121 before)
+for the syndrome registers.
 
 wtn_bank's four macros are placed by ``syn/macros_wtn_bank.tcl``. Every pin
 of a fakeram7 macro is on one edge, and the flow's macro placer had set the

@@ -10,10 +10,11 @@ slots in parallel and picks the longest matching length, so it takes the same
 single pipeline cycles, at most one in 16 while searches saturate the port.
 
 The RTL, its testbench and its documents carry version 1.0 (register VERSION
-reads 1.0), but the release is not signed off. The whole design is
-synthesized and timed at full size and the gate-level check passes, while
-`make pnr` has routed ten of the twelve units: wtn_ovf and wtn_ins stopped
-in detailed routing in both of their attempts (see the known issues).
+reads 1.0), but the release is not signed off. `make pnr` has routed eleven
+of the twelve units on the present RTL, and the gate-level check passes on
+its netlist, while wtn_arb, the full-size synthesis and most of the long
+release runs have not yet been run again after the last RTL change (see the
+known issues).
 
 ```
  s_search ──► wtn_sched ──► wtn_key ──► wtn_bank x16 ──► wtn_cmp ──► wtn_arb ──► FIFO ──► m_result
@@ -176,7 +177,8 @@ of the changed units ran on the present RTL.
 
 Synthesis of the whole design at full size (`make synth`, ASAP7, slow corner
 WC, 320 MHz, before placement, input and output delays of 625 ps maximum and
-50 ps minimum on every port): 443,966 cells and 857,067.8 um2, of which the
+50 ps minimum on every port), run on the RTL before its last three changes
+(see the known issues): 443,966 cells and 857,067.8 um2, of which the
 544 fakeram7 macros are most, worst setup slack +917.1 ps and no failing path.
 The run took 85 minutes at a peak of 4.95 GB. The worst paths, all crossing
 units:
@@ -190,10 +192,11 @@ units:
 | `wtn_slot_pipe` occupancy delta to `wtn_top`'s class occupancy registers (the glue of `wtn_top`) | +1,835.2 |
 
 No path fails, so no RTL change was needed for timing, and the only exception
-is the reset input, which has no buffer tree before placement. The make pnr
-size synthesizes whole to 118,897 cells and 30,647.7 um2 with 24 macros and
-+1,544.9 ps worst slack (`make synth-pnr`), and that netlist passes
-`make gatesim`.
+is the reset input, which has no buffer tree before placement. On the present
+RTL the make pnr size synthesizes whole to 120,709 cells and 31,021.5 um2 with
+24 macros and +1,578.6 ps worst slack (`make synth-pnr`), and that netlist
+passes `make gatesim` (3,135 searches against the reference model with 0
+errors, and every control output known after reset from unknown state).
 
 `make pnr` lays out the twelve units alone at the pnr size, because the
 whole pnr size is past the 40,000 cells at which the flow takes a block unit
@@ -206,15 +209,15 @@ no router DRC violation, and no negative setup or hold slack at WC or BC.
 | wtn_sched | 186 | +1,498.1 / +1,706.9 | +91.6 / +52.6 | routed, passes |
 | wtn_bank | 1,853 and 4 macros | +2,269.0 / +2,371.3 | +34.8 / +13.3 | routed, passes |
 | wtn_cmd | 4,154 | +1,655.8 / +1,775.4 | +62.9 / +47.5 | routed, passes |
-| wtn_arb | 5,810 and 16 macros | +1,544.0 / +1,796.2 | +37.5 / +13.8 | routed, passes |
+| wtn_arb | 5,810 and 16 macros | +1,544.0 / +1,796.2 | +37.5 / +13.8 | routed on the RTL before the stuck-slot rule; present RTL not laid out |
 | wtn_slot_pipe | 7,426 | +2,002.8 / +2,236.0 | +35.0 / +24.2 | routed, passes |
-| wtn_csr | 8,185 | +1,485.8 / +1,753.0 | +57.7 / +42.4 | routed, passes |
-| wtn_ecc | 9,675 | +1,340.2 / +1,975.0 | +79.1 / +48.5 | routed, passes |
+| wtn_csr | 8,487 | +1,624.1 / +1,767.5 | +76.3 / +43.5 | routed, passes |
 | wtn_del | 10,077 | +1,404.9 / +1,973.0 | +70.6 / +34.6 | routed, passes |
 | wtn_key | 11,841 | +1,002.6 / +1,794.7 | +37.3 / +27.3 | routed, passes |
-| wtn_cmp | 15,121 | +1,254.4 / +1,945.0 | +36.7 / +33.8 | routed, passes |
-| wtn_ovf | 20,463 | +1,479.7 after global routing | +20.8 after global routing | not routed, two attempts |
-| wtn_ins | 30,015 | +1,226.8 after global routing | +38.6 after global routing | not routed, two attempts |
+| wtn_ecc | 13,178 | +1,066.7 / +1,833.8 | +79.3 / +48.0 | routed, passes |
+| wtn_cmp | 15,244 | +1,394.2 / +2,001.6 | +35.1 / +31.0 | routed, passes |
+| wtn_ovf | 19,935 | +1,478.0 / +1,995.4 | +56.3 / +23.3 | routed, passes |
+| wtn_ins | 29,181 | +1,249.6 / +1,916.4 | +72.5 / +39.0 | routed, passes |
 
 ## Known issues
 
