@@ -112,7 +112,7 @@ and CPU time. What CI leaves out, for time:
   `<test>_seed3`). All sixteen of these runs have passed, the two of
   top_hard_churn on the present RTL and the others on the RTL before the
   stuck-slot rule.
-- mutants: CI runs 30 of the 64 rows (`mutants/ci_rows.txt`), at least one in
+- mutants: CI runs 31 of the 66 rows (`mutants/ci_rows.txt`), at least one in
   every unit of more than 100 lines and half of them control rows; the rows on
   the other top-level tests, the full-size unit runs and the other engines rows
   run with `make mutants MUTANT_IDS=all`.
@@ -171,7 +171,7 @@ of the changed units ran on the present RTL.
 | Scrub pass at the reset rate of 256, full size, with 40,968 flips and 11,427 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,085 cycles after the rate was written, bound 1,046,272 to 1,052,176 | `make flood`, top_flood_scrub_long |
 | RTL line and branch coverage | at least 90% each | 99.4% of lines (2,317 of 2,330) and 99.2% of branches (871 of 878), merged over the 47 runs of `make test` at both configurations, 9 exclusions with their reasons in `dv/coverage/exclusions.txt` (report taken again on the CI run's data after one exclusion was moved back to its line) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
-| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 64 rows (two draws of 30 and 4 rows that followed the walk and the sequencer), all run on the current lines: 59 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors, in 71.3 CPU minutes with the baselines and 76 minutes of wall time, two rows at a time on a loaded 8-core machine; m17, m24 and m27 were run again, with the same outcomes, after a change to wtn_csr moved their lines | `make mutants MUTANT_IDS=all` |
+| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 64 older rows ran in 71.3 CPU minutes with the baselines and 76 minutes of wall time on the RTL before the stuck-slot rule; the 34 rows of the units and tests that the rule changed, with the two new rows of wtn_ecc_stuck, ran again on the present lines in 73.0 CPU minutes and 24 minutes of wall time (32 caught, m17 equivalent, m18 waived), two rows at a time on a loaded 8-core machine | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
 | Proofs of the requirements at the reduced size | five properties, each proof decided | the 10 runs of CI pass (8.2 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks; depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
 | CI time | about 30 minutes (and at most 100 CPU minutes, so that a 2-core machine stays within CI's limit) | 11.4 minutes of wall time and 58.4 CPU minutes (lint 1.5, elab 0.7, test 38.4, coverage 0.0, mutants 9.7 and formal 8.2 CPU minutes, as `.ci/run` prints them) on a clean clone with an empty HOME and an empty compiler cache, on an 8-core machine at a load average of about 5 from other work; 53 passed, 0 failed. Held to two cores (`taskset`, so `nproc` gives 2) the same run took 31.1 minutes and 56.0 CPU minutes, 53 passed, 0 failed | `.ci/run` |
 
