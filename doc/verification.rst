@@ -768,10 +768,10 @@ never move at run time. The default arms of the state cases of ``wtn_cmd``,
 3-bit state registers, which no transition assigns and reset clears.
 
 The figures below were taken by the CI run of ``make test COVERAGE=1`` and
-``make coverage COVERAGE_REUSE=1`` on seed 1 over the 47 runs of ``make
+``make coverage COVERAGE_REUSE=1`` on seed 1 over the 52 runs of ``make
 test``, at both configurations. The report was taken again on that run's
 data after the exclusion of the ECC state case's default arm was moved back
-to its line, which other changes had shifted onto live code. Every unit not
+to its line, which the stuck-slot change had shifted onto live code. Every unit not
 in the table reached 100% of its lines and branches. The SECDED encoder and
 the skew have no points left after the exclusions, and ``wtn_cmp_entry``,
 ``wtn_ovf_level`` and ``wtn_popcount`` are continuous assignments with no
@@ -782,15 +782,13 @@ Unit            Lines           Branches         Unreached
 =============== =============== ================ =====================================
 wtn_del         313/321 (97.5%) 92/94 (97.9%)    the step after a key-row write when
                                                  more rows or an overflow entry remain
-wtn_ecc         256/259 (98.8%) 80/83 (96.4%)    the lost-fault count saturating, an
+wtn_ecc         281/284 (98.9%) 83/86 (96.5%)    the lost-fault count saturating, an
                                                  init-sweep request waiting for its
                                                  grant, a bank-row response that is
                                                  not OK
-wtn_ecc_queue   33/35 (94.3%)   9/10 (90.0%)     two ports pushing the same row in
-                                                 one cycle
 wtn_ins         262/262 (100%)  79/80 (98.8%)    the walk step writing its final row
-total           2317/2330       871/878
-                (99.4%)         (99.2%)
+total           2568/2579       946/952
+                (99.6%)         (99.4%)
 =============== =============== ================ =====================================
 
 Running

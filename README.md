@@ -169,7 +169,7 @@ of the changed units ran on the present RTL.
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,968 flips and 11,427 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,085 cycles after the rate was written, bound 1,046,272 to 1,052,176 | `make flood`, top_flood_scrub_long |
-| RTL line and branch coverage | at least 90% each | 99.4% of lines (2,317 of 2,330) and 99.2% of branches (871 of 878), merged over the 47 runs of `make test` at both configurations, 9 exclusions with their reasons in `dv/coverage/exclusions.txt` (report taken again on the CI run's data after one exclusion was moved back to its line) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
+| RTL line and branch coverage | at least 90% each | 99.6% of lines (2,568 of 2,579) and 99.4% of branches (946 of 952), merged over the 52 runs of `make test` at both configurations, 9 exclusions with their reasons in `dv/coverage/exclusions.txt` (report taken again on the CI run's data after the exclusion of the ECC state case's default arm was moved back to its line) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 64 older rows ran in 71.3 CPU minutes with the baselines and 76 minutes of wall time on the RTL before the stuck-slot rule; the 34 rows of the units and tests that the rule changed, with the two new rows of wtn_ecc_stuck, ran again on the present lines in 73.0 CPU minutes and 24 minutes of wall time (32 caught, m17 equivalent, m18 waived), two rows at a time on a loaded 8-core machine | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
 | Proofs of the requirements at the reduced size | five properties, each proof decided | the 10 runs of CI pass (8.2 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks; depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
