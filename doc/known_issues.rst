@@ -19,11 +19,13 @@ No test or proof is listed at present.
 Sign-off
 --------
 
-- ``make pnr`` has not passed on the present RTL, so the release is not signed
-  off. Eleven of the twelve units are routed on it with every criterion met.
-  wtn_arb's layout is of the RTL before the stuck-slot rule, which added a
-  ten-bit register of default-entry syndromes to it. That layout passed, but
-  the present wtn_arb has not been laid out (``doc/signoff.rst``).
+- Every unit is routed on the present RTL with every criterion of ``make pnr``
+  met, but in two rounds by the per-unit target, and the six units of the first
+  round were laid out in an earlier work folder that no longer exists. So
+  ``scripts/pnr_report.py`` has not printed all twelve from one run, and
+  ``make pnr`` as one target has not been run to its end on this RTL
+  (``doc/signoff.rst``). The release is not signed off until it and the items
+  below have been.
 - The full-size synthesis of ``make synth`` (443,966 cells, +917.1 ps at WC)
   was run before the last three RTL changes: the reset of ``cur_def_reg`` in
   wtn_ecc, the refusal of DEF_ADDR and DEF_DATA writes while a default access

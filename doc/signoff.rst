@@ -299,17 +299,17 @@ Unit layouts
 ------------
 
 The units were laid out by ``make pnr`` and its per-unit target, and their
-figures were printed by ``scripts/pnr_report.py``. Twelve units were laid out
-in two rounds. In the first, up to seven layouts shared the eight cores with
-simulations and CI runs at a load of 9 to 48, and eight units were routed on
-RTL that the later change to wtn_ecc left alone. wtn_csr, wtn_arb, wtn_cmp and
-wtn_ecc were routed there too, but on RTL from before the stuck-slot rule. In
-the second round at most two layouts ran at once, each on three cores
-(``make pnr PNR_JOBS=2 PNR_CORES=3`` for wtn_ins and wtn_ovf, then
-``make pnr-unit-<unit> PNR_CORES=3`` for the changed units one at a time as
-room came free), beside at most two simulations, at a load of 4 to 11. The
-minutes below are wall time of the flow's steps, and the round column says
-which round each figure comes from.
+figures were printed by ``scripts/pnr_report.py``, in two rounds. In the
+first, up to seven layouts shared the eight cores with simulations and CI runs
+at a load of 9 to 48. Six units were routed there on RTL that the later
+stuck-slot change left alone (wtn_sched, wtn_bank, wtn_cmd, wtn_slot_pipe,
+wtn_del and wtn_key), and wtn_csr, wtn_arb, wtn_cmp and wtn_ecc on RTL from
+before it. In the second round at most two layouts ran at once, each on three
+cores, beside at most two simulations, at a load of 4 to 11: ``make pnr
+PNR_JOBS=2 PNR_CORES=3`` took wtn_ins and wtn_ovf, and ``make
+pnr-unit-<unit> PNR_CORES=3`` took the four changed units as room came free.
+The minutes below are wall time of the flow's steps, and the round column
+says which round each figure comes from.
 
 ============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= ======= =====
 Unit           Area um2 Util % Cells  Macros Setup WC Hold WC Setup BC Hold BC Nets   Unrouted DRC   Minutes Peak MB Round
@@ -318,6 +318,7 @@ wtn_sched      21.4     43.1   186    0      +1,498.1 +91.6   +1,706.9 +52.6   1
 wtn_bank       6,559.4  40.5   1,853  4      +2,269.0 +34.8   +2,371.3 +13.3   2,716  0        0     41.1    4,107   1
 wtn_cmd        584.0    43.2   4,154  0      +1,655.8 +62.9   +1,775.4 +47.5   4,402  0        0     30.8    3,282   1
 wtn_slot_pipe  1,511.6  48.2   7,426  0      +2,002.8 +35.0   +2,236.0 +24.2   8,430  0        0     53.2    3,290   1
+wtn_arb        2,322.8  41.1   5,842  16     +1,418.2 +37.0   +1,794.0 +8.7    6,362  0        0     11.5    3,354   2
 wtn_csr        1,066.1  41.3   8,487  0      +1,624.1 +76.3   +1,767.5 +43.5   8,884  0        0     12.5    3,518   2
 wtn_del        1,394.1  45.0   10,077 0      +1,404.9 +70.6   +1,973.0 +34.6   11,266 0        0     79.3    4,577   1
 wtn_key        1,492.8  41.0   11,841 0      +1,002.6 +37.3   +1,794.7 +27.3   12,138 0        0     189.5   4,238   1
@@ -328,15 +329,10 @@ wtn_ins        4,015.6  40.9   29,181 0      +1,249.6 +72.5   +1,916.4 +39.0   2
 ============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= ======= =====
 
 Slack is in ps. The minutes are the wall time of the flow's steps and the
-peak is the largest memory of any step. These eleven units pass on the
-present RTL. None of them needed hold repair in the clock-tree step.
-
-wtn_arb has no layout of the present RTL yet. Its layout of the RTL before
-the stuck-slot rule, which differs only in the ten-bit register of the
-default entries' syndromes, passed with 5,810 cells and 16 macros, setup
-+1,544.0 ps (WC) and +1,796.2 ps (BC), hold +37.5 ps and +13.8 ps, no
-unrouted net and no router DRC, in 59.5 minutes at a peak of 6,158 MB. That
-figure is no sign-off of the present RTL, so ``make pnr`` has not passed.
+peak is the largest memory of any step. All twelve units pass on the
+present RTL. The units of round 1 were laid out in a work folder that is
+gone, so their figures are those that ``scripts/pnr_report.py`` printed then,
+and no single run of the report lists all twelve. None of them needed hold repair in the clock-tree step.
 
 wtn_ovf and wtn_ins had each stopped twice in detailed routing in the first
 round, when the machine ran out of memory with several layouts at once. On

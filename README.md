@@ -10,11 +10,11 @@ slots in parallel and picks the longest matching length, so it takes the same
 single pipeline cycles, at most one in 16 while searches saturate the port.
 
 The RTL, its testbench and its documents carry version 1.0 (register VERSION
-reads 1.0), but the release is not signed off. `make pnr` has routed eleven
-of the twelve units on the present RTL, and the gate-level check passes on
-its netlist, while wtn_arb, the full-size synthesis and most of the long
-release runs have not yet been run again after the last RTL change (see the
-known issues).
+reads 1.0), but the release is not signed off. Every one of the twelve units
+is routed on the present RTL with every criterion of `make pnr` met, and the
+gate-level check passes on its netlist, while the full-size synthesis and
+most of the long release runs have not yet been run again after the last RTL
+change (see the known issues).
 
 ```
  s_search ──► wtn_sched ──► wtn_key ──► wtn_bank x16 ──► wtn_cmp ──► wtn_arb ──► FIFO ──► m_result
@@ -209,7 +209,7 @@ no router DRC violation, and no negative setup or hold slack at WC or BC.
 | wtn_sched | 186 | +1,498.1 / +1,706.9 | +91.6 / +52.6 | routed, passes |
 | wtn_bank | 1,853 and 4 macros | +2,269.0 / +2,371.3 | +34.8 / +13.3 | routed, passes |
 | wtn_cmd | 4,154 | +1,655.8 / +1,775.4 | +62.9 / +47.5 | routed, passes |
-| wtn_arb | 5,810 and 16 macros | +1,544.0 / +1,796.2 | +37.5 / +13.8 | routed on the RTL before the stuck-slot rule; present RTL not laid out |
+| wtn_arb | 5,842 and 16 macros | +1,418.2 / +1,794.0 | +37.0 / +8.7 | routed, passes |
 | wtn_slot_pipe | 7,426 | +2,002.8 / +2,236.0 | +35.0 / +24.2 | routed, passes |
 | wtn_csr | 8,487 | +1,624.1 / +1,767.5 | +76.3 / +43.5 | routed, passes |
 | wtn_del | 10,077 | +1,404.9 / +1,973.0 | +70.6 / +34.6 | routed, passes |
