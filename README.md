@@ -173,7 +173,7 @@ of the changed units ran on the present RTL.
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 64 older rows ran in 71.3 CPU minutes with the baselines and 76 minutes of wall time on the RTL before the stuck-slot rule; the 34 rows of the units and tests that the rule changed, with the two new rows of wtn_ecc_stuck, ran again on the present lines in 73.0 CPU minutes and 24 minutes of wall time (32 caught, m17 equivalent, m18 waived), two rows at a time on a loaded 8-core machine | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
 | Proofs of the requirements at the reduced size | five properties, each proof decided | the 10 runs of CI pass (8.2 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks; depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | about 30 minutes (and at most 100 CPU minutes, so that a 2-core machine stays within CI's limit) | 11.4 minutes of wall time and 58.4 CPU minutes (lint 1.5, elab 0.7, test 38.4, coverage 0.0, mutants 9.7 and formal 8.2 CPU minutes, as `.ci/run` prints them) on a clean clone with an empty HOME and an empty compiler cache, on an 8-core machine at a load average of about 5 from other work; 53 passed, 0 failed. Held to two cores (`taskset`, so `nproc` gives 2) the same run took 31.1 minutes and 56.0 CPU minutes, 53 passed, 0 failed | `.ci/run` |
+| CI time | about 30 minutes (and at most 100 CPU minutes, so that a 2-core machine stays within CI's limit) | 8.7 minutes of wall time and 48.4 CPU minutes (lint 1.2, elab 0.5, test 35.6, coverage 0.0, mutants 6.7 for 31 rows and formal 4.4 CPU minutes, as `.ci/run` prints them; user and system time of the whole run 48.4 minutes) on a clean clone with an empty HOME and an empty compiler cache, on an 8-core machine with another test run starting beside it in its last three minutes; 57 passed, 0 failed. Not measured again on two cores: the earlier tree's run of 56.0 CPU minutes took 31.1 minutes held to two cores (`taskset`) | `.ci/run` |
 
 Synthesis of the whole design at full size (`make synth`, ASAP7, slow corner
 WC, 320 MHz, before placement, input and output delays of 625 ps maximum and
