@@ -109,9 +109,7 @@ and CPU time. What CI leaves out, for time:
 - seeds: every test runs on seed 1. `make regress` also runs top_lookup,
   top_churn, top_corner, top_ecc, top_flood, top_flood_defaults,
   top_flood_scrub and top_hard_churn on seeds 2 and 3 (`<test>_seed2`,
-  `<test>_seed3`). All sixteen of these runs have passed, the two of
-  top_hard_churn on the present RTL and the others on the RTL before the
-  stuck-slot rule.
+  `<test>_seed3`). All sixteen of these runs pass on the present RTL.
 - mutants: CI runs 31 of the 66 rows (`mutants/ci_rows.txt`), at least one in
   every unit of more than 100 lines and half of them control rows; the rows on
   the other top-level tests, the full-size unit runs and the other engines rows
@@ -136,14 +134,16 @@ register header. Every build product goes under `build/` (or `BUILD_DIR`).
 ## Measured results
 
 Every figure below was measured on seed 1 by the make target and test named
-in the last column. `make churn`, `make fill`, `make flood`, the mutant rows
-not named below and the rest of `make regress` ran on the RTL before its last
-two changes: the stuck-slot rule in wtn_ecc (with the syndromes it takes from
-wtn_cmp and wtn_arb and the new register fields) and, before it, the refusal
-of DEF_ADDR and DEF_DATA writes while a default-table access is busy. They
-have not been run again since. Every test of `make test`, the proofs, the
-full-size hard-fault churn on three seeds, top_walk_ecc and the mutant rows
-of the changed units ran on the present RTL.
+in the last column. Every test of `make regress`, on seeds 1, 2 and 3, the
+proofs of `make formal` and slot_leak_resident, and the mutant rows of the
+changed units ran on the present RTL and passed, and the figures of
+`make test` and `make regress` below are from those runs. `make churn`,
+`make fill`, `make flood`, the other mutant rows and the proofs of
+`make formal-long` other than slot_leak_resident ran on the RTL before its
+last two changes: the stuck-slot rule in wtn_ecc (with the syndromes it takes
+from wtn_cmp and wtn_arb and the new register fields) and, before it, the
+refusal of DEF_ADDR and DEF_DATA writes while a default-table access is busy.
+They have not been run again since.
 
 | Figure | Requirement | Measured | Target, test |
 | --- | --- | --- | --- |
@@ -160,9 +160,9 @@ of the changed units ran on the present RTL.
 | Maintenance cycles for one copy of an insert, walk included | at most 19 (specification) | 19 for copy 0 of a two-copy route walking 8 deep, 288 cycles under one slot in 16 | `make regress`, engines_full |
 | Single-bit flip corrected in place | within 4,096 cycles | worst 360 cycles | `make regress`, top_ecc |
 | Repair with every repair queue full at saturating load | within 4,096 cycles | worst 2,162 cycles | `make regress`, ecc (unit) |
-| Repair during a flood of single-bit errors with commands and saturating searches | within 4,096 cycles of the reporting read | worst 2,539 cycles (top_flood), 3,114 cycles with the scrubber at rate 64 (top_flood_scrub) | `make regress`, top_flood, top_flood_scrub |
-| Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 4,268 (one copy), DELETE 9,740 (four copies), MODIFY 4,139 | `make regress`, top_flood |
-| FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,483 cycles over 119 rows idle, 134,668 loaded, every stuck way in the fault queue; reduced: 208 idle, 654 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
+| Repair during a flood of single-bit errors with commands and saturating searches | within 4,096 cycles of the reporting read | worst 2,507 cycles (top_flood), 2,953 cycles with the scrubber at rate 64 (top_flood_scrub) | `make regress`, top_flood, top_flood_scrub |
+| Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 4,268 (one copy), DELETE 4,140 (one copy), MODIFY 4,348 (four copies), over 607 commands | `make regress`, top_flood |
+| FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,483 cycles over 119 rows idle, 134,478 over 99 rows loaded, every stuck way in the fault queue; reduced: 208 idle, 494 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
 | Commands with stuck bits in route rows, defaults and the scrubber under saturating searches | within their stated bounds | 3,000 operations, longest INSERT 1,500, DELETE 925, MODIFY 876 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 604 against 12,968 | `make test`, top_hard_churn_reduced |
 | Closing FLUSH_VRF of the full-size hard-fault churn, 100 operations with stuck bits in routes and defaults under saturating searches | 4,728 (4,101 + n) + 48 cycles, every command within its bound | seed 1: 146,112 of 20,226,432 cycles (1,137,058 before the stuck-slot rule); longest INSERT 252, DELETE 141, MODIFY 124 cycles; at least 15 searches in all 154,586 16-cycle windows; 145,810 results checked. Seeds 2 and 3: 145,836 and 146,640 cycles | `make regress`, top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3 |
 | Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 92, DELETE 60, MODIFY 44 cycles with and without the stuck bit in both cases (341 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 55,092 windows | `make test`, top_stuck |
@@ -172,7 +172,7 @@ of the changed units ran on the present RTL.
 | RTL line and branch coverage | at least 90% each | 99.6% of lines (2,568 of 2,579) and 99.4% of branches (946 of 952), merged over the 52 runs of `make test` at both configurations, 9 exclusions with their reasons in `dv/coverage/exclusions.txt` (report taken again on the CI run's data after the exclusion of the ECC state case's default arm was moved back to its line) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 64 older rows ran in 71.3 CPU minutes with the baselines and 76 minutes of wall time on the RTL before the stuck-slot rule; the 34 rows of the units and tests that the rule changed, with the two new rows of wtn_ecc_stuck, ran again on the present lines in 73.0 CPU minutes and 24 minutes of wall time (32 caught, m17 equivalent, m18 waived), two rows at a time on a loaded 8-core machine | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
-| Proofs of the requirements at the reduced size | five properties, each proof decided | the 10 runs of CI pass (8.2 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks; depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
+| Proofs of the requirements at the reduced size | five properties, each proof decided | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
 | CI time | about 30 minutes (and at most 100 CPU minutes, so that a 2-core machine stays within CI's limit) | 8.7 minutes of wall time and 48.4 CPU minutes (lint 1.2, elab 0.5, test 35.6, coverage 0.0, mutants 6.7 for 31 rows and formal 4.4 CPU minutes, as `.ci/run` prints them; user and system time of the whole run 48.4 minutes) on a clean clone with an empty HOME and an empty compiler cache, on an 8-core machine with another test run starting beside it in its last three minutes; 57 passed, 0 failed. Not measured again on two cores: the earlier tree's run of 56.0 CPU minutes took 31.1 minutes held to two cores (`taskset`) | `.ci/run` |
 
 Synthesis of the whole design at full size (`make synth`, ASAP7, slow corner
