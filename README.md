@@ -135,10 +135,11 @@ register header. Every build product goes under `build/` (or `BUILD_DIR`).
 
 Every figure below was measured on seed 1 by the make target and test named
 in the last column. Every test of `make regress`, on seeds 1, 2 and 3, the
-proofs of `make formal` and slot_leak_resident, and the mutant rows of the
-changed units ran on the present RTL and passed, and the figures of
-`make test` and `make regress` below are from those runs. `make churn`,
-`make fill`, `make flood`, the other mutant rows and the proofs of
+proofs of `make formal` and slot_leak_resident, `make fill` and the mutant
+rows of the changed units ran on the present RTL and passed, and the figures
+of `make test`, `make regress` and `make fill` below are from those runs (the
+four fills gave the same figures as before). `make churn`, `make flood`, the
+other mutant rows and the proofs of
 `make formal-long` other than slot_leak_resident ran on the RTL before its
 last two changes: the stuck-slot rule in wtn_ecc (with the syndromes it takes
 from wtn_cmp and wtn_arb and the new register fields) and, before it, the
