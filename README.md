@@ -71,7 +71,7 @@ change (see the known issues).
 - SymbiYosys proofs at the reduced size of the five properties of the
   requirements, each with the same property as concurrent SVA in a bound
   checker that runs in every Verilator test.
-- Line, branch and cover-point coverage of `rtl/` from the test runs, and 64
+- Line, branch and cover-point coverage of `rtl/` from the test runs, and 66
   planted one-line faults (mutants), each caught by a test, proved equivalent
   or, for two, waived with a reason.
 
