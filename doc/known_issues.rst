@@ -34,11 +34,11 @@ Sign-off
   size. It was not run again, because it takes 85 minutes and most of the
   machine's memory. ``make synth-pnr`` and ``make gatesim`` were run on the
   present RTL and pass.
-- ``make churn``, ``make flood``, the mutant rows of the units
+- ``make churn``, the mutant rows of the units
   that the stuck-slot change left alone and the proofs of ``make formal-long``
   other than slot_leak_resident were run on the RTL before that change, and
-  not since. ``make regress`` and ``make fill`` were run on the present RTL
-  and passed.
+  not since. ``make regress``, ``make fill`` and ``make flood`` were run on
+  the present RTL and passed.
 - The pnr-size netlist is not proved equal to the RTL in full (``make
   gate-equiv``). 21,447 of the miter's 21,797 outputs were proved on an older
   netlist, and the 350 left, SECDED-corrected data and error flags of wtn_cmp

@@ -135,11 +135,11 @@ register header. Every build product goes under `build/` (or `BUILD_DIR`).
 
 Every figure below was measured on seed 1 by the make target and test named
 in the last column. Every test of `make regress`, on seeds 1, 2 and 3, the
-proofs of `make formal` and slot_leak_resident, `make fill` and the mutant
-rows of the changed units ran on the present RTL and passed, and the figures
-of `make test`, `make regress` and `make fill` below are from those runs (the
-four fills gave the same figures as before). `make churn`, `make flood`, the
-other mutant rows and the proofs of
+proofs of `make formal` and slot_leak_resident, `make fill`, `make flood`
+and the mutant rows of the changed units ran on the present RTL and passed,
+and the figures of `make test`, `make regress`, `make fill` and `make flood`
+below are from those runs (the four fills gave the same figures as before).
+`make churn`, the other mutant rows and the proofs of
 `make formal-long` other than slot_leak_resident ran on the RTL before its
 last two changes: the stuck-slot rule in wtn_ecc (with the syndromes it takes
 from wtn_cmp and wtn_arb and the new register fields) and, before it, the
@@ -169,7 +169,7 @@ They have not been run again since.
 | Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 92, DELETE 60, MODIFY 44 cycles with and without the stuck bit in both cases (341 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 55,092 windows | `make test`, top_stuck |
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
-| Scrub pass at the reset rate of 256, full size, with 40,968 flips and 11,427 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,085 cycles after the rate was written, bound 1,046,272 to 1,052,176 | `make flood`, top_flood_scrub_long |
+| Scrub pass at the reset rate of 256, full size, with 41,082 flips and 11,522 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,049 to 1,047,068 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,580 cycles after its reporting read | `make flood`, top_flood_scrub_long |
 | RTL line and branch coverage | at least 90% each | 99.6% of lines (2,568 of 2,579) and 99.4% of branches (946 of 952), merged over the 52 runs of `make test` at both configurations, 9 exclusions with their reasons in `dv/coverage/exclusions.txt` (report taken again on the CI run's data after the exclusion of the ECC state case's default arm was moved back to its line) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 64 older rows ran in 71.3 CPU minutes with the baselines and 76 minutes of wall time on the RTL before the stuck-slot rule; the 34 rows of the units and tests that the rule changed, with the two new rows of wtn_ecc_stuck, ran again on the present lines in 73.0 CPU minutes and 24 minutes of wall time (32 caught, m17 equivalent, m18 waived), two rows at a time on a loaded 8-core machine | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
