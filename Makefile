@@ -19,15 +19,13 @@ include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
 
 # Tests that make test (and so CI) leaves to make regress, to keep CI within
 # its time. Each has a cheaper sibling in make test:
-# - top_smoke has a full-size build of its own; the full size runs in CI on
-#   the shared top_tests build and top_smoke_reduced runs the same test;
+# - top_smoke has a full-size build of its own, and CI runs top_smoke_reduced;
 # - the full-size churn, floods, fills and hard-fault churn run for minutes
 #   each; their reduced runs stay (the four-way fill has none);
 # - the directed full-size walks; top_walk_chain and top_walk_chain_two_way
 #   stay, on the same build, for every walk depth of every entry kind;
 # - the full-size engines, compare and overflow unit runs, and the reduced
-#   command and register unit runs, whose units the other size and the
-#   top-level tests exercise;
+#   command and register unit runs, whose units CI runs at the other size;
 # - the random full-size top-level tests on seeds 2 and 3 (SEED_TESTS), which
 #   CI runs on seed 1.
 REGRESS_ONLY := top_smoke top_churn top_flood top_flood_defaults top_flood_scrub \
@@ -119,9 +117,11 @@ regress:
 	@$(MAKE) --no-print-directory test TESTS_ONLY="$(REGRESS_ORDER)"
 
 # Figures too long for CI: the 20,000-operation churn and the exact dense
-# fills, one insert at a time
+# fills, one insert at a time. The churn runs about an hour on a quiet
+# machine, so its limit is two.
+CHURN_TIMEOUT ?= 7200
 churn:
-	@$(MAKE) --no-print-directory test TESTS_ONLY=top_churn_long RUN_TIMEOUT=3600
+	@$(MAKE) --no-print-directory test TESTS_ONLY=top_churn_long RUN_TIMEOUT=$(CHURN_TIMEOUT)
 
 fill:
 	@$(MAKE) --no-print-directory test TESTS_ONLY="$(FILL_EXACT_TESTS)" RUN_TIMEOUT=1800

@@ -51,10 +51,11 @@ DR7       Commands keep s_cmd full and the scrubber never gets a  medium   scrub
                                                                            is measured with the scrubber at its reset    top_hard_churn_reduced
                                                                            rate                                          (scrub pace)
 DR8       make pnr at two banks of 512 sets keeps the 128-entry    medium   the pnr size also reduces OVF_DEPTH to 16.    make synth-pnr,
-          overflow store, past 40,000 cells.                                At 118,897 cells it is still past 40,000, so  make synth-units-pnr,
-                                                                            make pnr lays out each unit at the pnr size   make pnr (units),
-                                                                            from the one config and SDC, and the whole    make gatesim
-                                                                            netlist is simulated at gate level
+          overflow store, past 40,000 cells.                                At 120,709 cells (make synth-pnr) it is       make synth-units-pnr,
+                                                                            still past 40,000, so make pnr lays out each  make pnr (units),
+                                                                            unit at the pnr size from the one config and  make gatesim
+                                                                            SDC, and the whole netlist is simulated at
+                                                                            gate level
 DR9       A flip in a hot row is repaired in cycle t. Searches    high     a report counts only if its read came after   ecc_stuck (in-flight
           that read the row in t-2 and t-1 report after the                the repair write: slots are armed four        probes, second flip,
           repair, so a naive "reported again after repair" rule            cycles after the write passes cycle 3; a      full list), top_stuck

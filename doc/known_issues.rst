@@ -53,19 +53,39 @@ Departures from the requirements
 - The skewed index XORs the set index with the folded VRF and fixed tag mixed
   by a per-bank matrix over GF(2), of which the requirements' rotation is one
   case, because rotations of one fold left the two-way IPv6 fill at 83% and
-  one table in 64 VRFs at 59% to 70% (design review R13).
-- An insert of n copies costs at least 2n + 2 maintenance cycles and at most
-  20n, against a target of two per copy, because the pending register is set
-  and cleared and a copy may walk. Under an unbroken flood of repairs a
-  256-copy INSERT may take up to 2.6 million cycles (8 ms) by its stated
-  bound.
+  one table in 64 VRFs at 59% to 70% (top_fill_v6s, top_fill_vrf and their
+  ``make fill`` runs, on the RTL before the change, design review R13).
+- A single-bit flip is corrected within 4,096 cycles of the read that reports
+  it only while its bank's repair queue has room. A report dropped on a full
+  queue waits for the next read of the row, and top_flood measures the figure
+  again from that read.
+- A second single-bit flip of a bit that repair corrected, while the slot
+  still holds the repaired word, is taken for a stuck bit and is not corrected
+  in place, against the 4,096-cycle figure of use case 4. The slot reads
+  corrected with the error flag and stays in the fault queue until software or
+  an update rewrites it. Since the stuck-slot rule the flood injectors and
+  top_ecc leave alone a bit that repair has just corrected, so no test
+  measures this case (16,125 draws of the reduced flood tests of ``make test``
+  went to other bits and slots).
+- A flip that lands in a row between a flush's write and its check read is
+  reported as a stuck slot and put on the known-poison list until a
+  WRITE_SLOT clears it, so it is not corrected in place, against the
+  4,096-cycle figure of use case 4.
+- A slot stuck in three or more bits is beyond what a SECDED code can detect,
+  and the fault model of the requirements (single-bit flips and double-bit
+  errors) does not include it. Such a slot can keep an entry that a flush or
+  delete cleared, and searches then hit it without the error flag. The flush
+  reports such a slot, but the testbench does not compare results read
+  through it.
 
 Proof limits
 ------------
 
 - The walk proof (proof 1) runs the insert engine against a model of two
   banks to depth 38, which covers walks of up to four moves. Its depth-62
-  task, which covers all eight, was run once outside CI.
+  task, which covers all eight, was run once outside CI. Its tasks for an IPv4
+  class with expanded copies, for two-way IPv6 entries and for another place
+  of the route (depth 20 each) are not run by any make target.
 - The command bound (proof 3) is composed from proved parts. The delete
   engine's limit of 2 x banks + 1 operations per transaction is proved at two
   banks in CI and at four banks by ``make formal-long``, not at 16. The
@@ -83,28 +103,20 @@ Proof limits
 Weaknesses
 ----------
 
+- An insert of n copies costs at least 2n + 2 maintenance cycles and at most
+  20n, because the pending register is set and cleared and a copy may walk.
+  Under an unbroken flood of repairs a 256-copy INSERT may take up to 2.6
+  million cycles (8 ms) by its stated bound.
 - A stuck bit costs one repair only while its repair queue corrects fewer
   than two other slots before the next read of it, and each repair queue lists
   at most two stuck slots. A bank with a third stuck slot, or a stuck slot
   read only by the scrubber in a bank with steady flips, is repaired once per
   report as before, and commands then fall towards their flood figures while
   searches keep reading it.
-- A second flip of the bit that repair has just corrected is taken for a
-  stuck bit, so the slot keeps the flip, reads corrected with the error flag,
-  and stays in the fault queue until software or an update rewrites it. The
-  flood tests therefore never flip such a bit again, which left 16,125 of
-  their draws at the reduced size to other bits and slots.
 - COUNTER STUCK counts a slot each time it is listed, and a slot listed again
   after an update while its first entry still waits in the fault queue gets
   no second entry, so the counter can exceed the STUCK entries popped (345
-  against 293 in the reduced hard-fault churn).
-- A flip that lands in a row between a flush's write and its check read is
-  reported as a stuck slot and put on the known-poison list until a
-  WRITE_SLOT clears it.
-- A slot stuck in three or more bits is beyond SECDED. It can keep an entry
-  that a flush or delete cleared, and searches then hit it without the error
-  flag. The flush reports such a slot, but the testbench does not compare
-  results read through it.
+  against 293 in top_hard_churn_reduced, ``make test``).
 - The cover points of two-way walks of depth 7 and 8 and of four-way walks
   are reached only at full size (top_walk_chain, top_walk_chain_two_way in
   ``make test``).

@@ -27,13 +27,13 @@ inside ``wtn_ecc`` (+1,483.7 ps), ``wtn_cmp`` to ``wtn_ins`` (+1,526.7 ps), and
 (+1,835.2 ps). ``syn/sta.tcl`` reports these paths into flops apart from the
 RAM write data, whose endpoints fill the plain report.
 
-The pnr size synthesizes whole to about 118,000 cells, well past the 40,000 cells at
-which the flow takes a block at reduced sizes or unit by unit, and a layout of
-that size needs more memory and time than we have on the shared machines. So
-``make pnr`` lays out each of the twelve units at the pnr size. The glue logic
-of ``wtn_top`` itself (the maintenance request mux, the slot pipeline wiring
-and the ports) is only timed in the whole-design run of ``make synth-pnr``,
-before placement.
+The pnr size synthesizes whole to 120,709 cells (``make synth-pnr``), well
+past the 40,000 cells at which the flow takes a block at reduced sizes or unit
+by unit, and a layout of that size needs more memory and time than a flow run
+of a few hours on one 8-core machine allows. So ``make pnr`` lays out each of
+the twelve units at the pnr size. The glue logic of ``wtn_top`` itself (the
+maintenance request mux, the slot pipeline wiring and the ports) is only timed
+in the whole-design run of ``make synth-pnr``, before placement.
 
 Where the cells go
 ------------------
@@ -41,7 +41,8 @@ Where the cells go
 A generic Yosys count of each unit at the pnr size (``make synth-units-pnr``)
 shows that most of the logic does not shrink with the table. Only the bank,
 compare and key units scale with NUM_BANKS, and only the overflow store with
-OVF_DEPTH.
+OVF_DEPTH. The counts were taken on the RTL before its last three changes, so
+wtn_ecc lacks the stuck lists and wtn_cmp the syndrome registers.
 
 ============== ======= ====== ==========================================
 Unit           Cells   Flops  Grows with

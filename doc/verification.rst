@@ -130,10 +130,10 @@ top_churn    Use case 2. One IPv4 class [16,32] with P = 20 on two banks,
              stay at 75%, then more with backpressure on ``m_result`` and
              ``m_cpl`` and gaps on ``s_cmd``. Measures COUNTER MAINT_CMD and
              cycles per operation, checks the per-command bounds of the
-             specification, and reports the scrub passes. CI runs 2,000
-             operations (``top_churn``), ``make churn`` runs 20,000
-             (``top_churn_long``), and ``top_churn_reduced`` runs 20,000 at
-             the reduced size.
+             specification, and reports the scrub passes. ``make regress``
+             runs 2,000 operations at full size (``top_churn``), ``make
+             churn`` runs 20,000 (``top_churn_long``), and CI runs
+             ``top_churn_reduced``, 20,000 at the reduced size.
 top_fill     Use case 3. A class filled with random prefixes of the length mix
              until its first FULL, at the density minimums of the
              specification: IPv4 on two banks (``v4``), two-way IPv6 on three
@@ -143,8 +143,10 @@ top_fill     Use case 3. A class filled with random prefixes of the length mix
              FULL may come before the overflow store is full, the first must
              come at or above 85% of the class's slots, and a FULL must leave
              every route where it was. Every FULL is printed with its prefix
-             and the occupancy. CI sends inserts in batches until the first
-             spill; ``make fill`` runs the same fills one insert at a time.
+             and the occupancy. ``make regress`` sends inserts in batches
+             until the first spill, ``make fill`` runs the same fills one
+             insert at a time, and CI runs the IPv4, two-way and VRF fills at
+             the reduced size (the four-way fill has no reduced run).
 top_walk     Directed walks built from the specification's skew so that
              candidate rows collide: a four-way IPv6 entry displaced, walks
              that meet a row twice, a single-bit error in a moved slot next to
@@ -267,28 +269,37 @@ top_reset    Reset with searches, commands and stalled outputs in flight, and
 Figures
 ~~~~~~~
 
-=========================== ============ ================ ====================
-Figure                      Requirement  Limit            Measured by
-=========================== ============ ================ ====================
-result latency              use case 1   12 cycles        every test
-accepts per 16 cycles       use case 1   at least 15      top_lookup, top_churn
-maintenance slots per op    use case 2   at most 20       top_churn
-cycles per op               use case 2   at most 320      top_churn
-first FULL, dense fill      use case 3   at least 85%     top_fill
-maintenance slots per copy  walk bound   at most 19       top_walk, engines
-repair time                 use case 4   4,096 cycles     top_ecc, top_flood
-command time                interface    stated bound     top_flood, top_hard_churn
-command time, stuck slot    interface    no-fault + 64    top_stuck
-repairs per stuck slot      interface    exactly one      ecc_stuck, top_stuck
-flush time                  interface    stated bound     top_hard_flush
-grant wait per agent        interface    stated bound     sched
-scrub pass time             interface    rate x sets      top_flood_scrub
-occupancy counters          use case 5   equal            top_mgmt
-=========================== ============ ================ ====================
+=========================== ============ ================ ==============================================
+Figure                      Requirement  Limit            Measured by (test, make target)
+=========================== ============ ================ ==============================================
+result latency              use case 1   12 cycles        every top-level test (``make test``)
+accepts per 16 cycles       use case 1   at least 15      top_lookup (``make test``), top_churn
+                                                          (``make regress``), top_churn_long
+                                                          (``make churn``)
+maintenance slots per op    use case 2   at most 20       top_churn_long (``make churn``), top_churn
+                                                          (``make regress``)
+cycles per op               use case 2   at most 320      top_churn_long (``make churn``), top_churn
+                                                          (``make regress``)
+first FULL, dense fill      use case 3   at least 85%     top_fill_*_exact (``make fill``), top_fill_*
+                                                          (``make regress``)
+maintenance slots per copy  walk bound   at most 19       top_walk_*, engines, engines_full
+                                                          (``make regress``)
+repair time                 use case 4   4,096 cycles     top_ecc (``make test``), top_flood
+                                                          (``make regress``)
+command time                interface    stated bound     top_flood, top_hard_churn (``make regress``)
+command time, stuck slot    interface    no-fault + 64    top_stuck (``make test``)
+repairs per stuck slot      interface    exactly one      ecc_stuck, top_stuck (``make test``)
+flush time                  interface    stated bound     top_hard_flush (``make test``)
+grant wait per agent        interface    stated bound     sched (``make test``)
+scrub pass time             interface    rate x sets      top_flood_scrub (``make regress``),
+                                                          top_flood_scrub_long (``make flood``)
+occupancy counters          use case 5   equal            top_mgmt (``make test``)
+=========================== ============ ================ ==============================================
 
-CI runs the churn with 2,000 measured operations and the fills in batches,
-to keep each run within a few minutes; ``make churn`` and ``make fill`` give
-the figures of the requirements.
+``make regress`` runs the full-size churn with 2,000 operations and the fills
+in batches, to keep each run within a few minutes, and CI runs them at the
+reduced size. ``make churn`` and ``make fill`` give the figures of the
+requirements.
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -324,29 +335,41 @@ Proofs
 requirements (two banks of eight sets, two ways, 8-bit addresses). Only PASS
 counts: FAIL, an undecided induction, an error or the time limit fails. Each
 property is also written as concurrent SVA in a bound checker, so it runs in
-every Verilator test that binds the unit. Each proof was shown to fail on a
-copy of the RTL with one line broken.
+every Verilator test that binds the unit. A run against a copy of the RTL
+with one line broken is described only for slot_leak_resident (below), and
+the harness of sched_wait keeps a parameter (STRENGTHEN = 0) for bounded runs
+on such a copy.
 
 CI runs every proof in ``dv/formal/<group>/``: walk_visible, key_sets,
 arb_longest, sched_wait, engine_bound_ins, engine_bound_ins_progress,
-engine_bound_del, slot_occ, slot_leak and cmd_order, about 8 CPU minutes in
-all. The runs in ``dv/formal/<group>/long/`` are left to ``make formal-long``
-to keep CI within its time: engine_bound_ins_limits (about 6.5 CPU minutes),
-engine_bound_ins_copies, the cover runs of both engines, engine_bound_del4
-with its cover run, and slot_leak_resident. Both targets print the wall and
-CPU time of each proof.
+engine_bound_del, slot_occ, slot_leak and cmd_order, 4.4 CPU minutes in the
+last ``.ci/run``. The runs in ``dv/formal/<group>/long/`` are left to ``make
+formal-long`` to keep CI within its time: engine_bound_ins_limits (about 6.5
+CPU minutes), engine_bound_ins_copies, the cover runs of both engines,
+engine_bound_del4 with its cover run, and slot_leak_resident. Both targets
+print the wall and CPU time of each proof. ``scripts/formal.sh`` names no
+task, so SymbiYosys runs only the default task of a file. In walk_visible and
+key_sets that is ``prove``, and their other tasks are not run by any make
+target (walk_visible's ``full`` was run once by hand).
 
 =================== ================================= ===================== ======================================
 Proof               Property                          Engine, depth         Abstraction and what it leaves out
 =================== ================================= ===================== ======================================
 walk_visible        a resident route R is whole, with smtbmc bitwuzla, bmc  the insert engine against a model of
-(1)                 its next hop, in one of its       depth 38              the two banks holding a free but
-                    candidate rows in every cycle of                        consistent table; walks of up to four
+(1)                 its next hop, in one of its       depth 38 (task        the two banks holding a free but
+                    candidate rows in every cycle of  ``prove``, in CI)     consistent table; walks of up to four
                     an insert                                               moves are inside the depth (task
-                                                                            ``full``, depth 62, covers eight and is
-                                                                            run by hand); the search's hit is left
-                                                                            to arb_longest and the tests; R's place
-                                                                            is fixed per task
+                                                                            ``full``, depth 62, covers eight and
+                                                                            was run once by hand); the search's
+                                                                            hit is left to arb_longest and the
+                                                                            tests; R's place is fixed per task.
+                                                                            Tasks ``expand`` (an IPv4 class with
+                                                                            expanded copies), ``wide`` (two-way
+                                                                            IPv6 entries) and ``place`` (R in bank
+                                                                            1, set 5, way 1) are bmc at depth 20,
+                                                                            and ``cover`` runs to depth 26. None
+                                                                            of these four is run by any make
+                                                                            target
 key_sets (1)        READ_KEY and READ_MOVE give the   abc pdr, unbounded    free key and class fields
                     candidate rows of the
                     specification's skew
@@ -404,9 +427,10 @@ cover runs with smtbmc yices, run by hand.
 
 In one trace from empty banks, an INSERT of R and then a DELETE of R need
 about 48 cycles, because the DELETE's header is taken at cycle 25 and a DELETE
-takes 23 cycles from its header. That run was tried with smtbmc yices on free
-routes and passed steps 0 to 30 in 18 minutes, after which step 31 was still
-undecided after 4 minutes, so it is not among the proofs.
+takes 23 cycles from its header. That run was tried by hand, outside the make
+targets, with smtbmc yices on free routes and passed steps 0 to 30 in 18
+minutes, after which step 31 was still undecided after 4 minutes, so it is not
+among the proofs.
 
 The leak checker asserts both properties in every test that binds it. Each
 written entry must be a committed route or one in flight. Each committed key
@@ -564,35 +588,38 @@ answers the scrubber takes change nothing it checks, and m61 names
 ``top_lookup_reduced``.
 
 ``scripts/mutant_equiv.py`` proves a surviving row equivalent with eqy. The
-gold side is the unit from ``rtl/`` and the gate side the mutated copy, each in
-the same small wrapper at the reduced configuration. The wrapper holds
-``rst_n`` low in the first cycle. Only its ports are matched, so the whole unit
-is one partition, and eqy's sby strategy proves it unbounded (abc ``&scorr``
-and ``scorr`` pair the registers of the two sides, then ``pdr``). Both sides start with every register and RAM word at zero. We
-turned off eqy's three-valued reading of the gold side (``xprop off``), because
-with free start values pdr had not finished m55 after nine CPU minutes. The
-proofs for m54 and m55 run on the macro build of the default table at 256
+gold side is the unit from ``rtl/`` and the gate side the mutated copy, each
+in the same small wrapper at the reduced configuration. The wrapper holds
+``rst_n`` low in the first cycle. Only its ports are matched, so the whole
+unit is one partition, and eqy's sby strategy proves it unbounded (abc
+``&scorr`` and ``scorr`` pair the registers of the two sides, then ``pdr``).
+Both sides start with every register and RAM word at zero. We turned off eqy's
+three-valued reading of the gold side (``xprop off``), because in a run by
+hand with free start values pdr had not finished m55 after nine CPU minutes.
+The proofs for m54 and m55 run on the macro build of the default table at 256
 words (four macros). For m54 the wrapper passes read data on only in the cycle
 after a read and drives zero in every other cycle, because the RAM wrapper
 defines it only then and wtn_arb samples it there. For m55 the zero start
 covers a read of a word before its first write, which the init sweep rules
 out. For m17 every input is free after the reset. An undecided, failed or
 timed-out proof (30 minutes) leaves the row survived. Each setup was run once
-against a copy with a second change that is not equivalent (m17 with
-clear_pending_reg also reset to one, m54 with the macro enable taking ``||``,
-m54 without its read window, and m55 with the m54 change added), and eqy found
-a difference every time.
+by hand, outside the make targets, against a copy with a second change that is
+not equivalent (m17 with clear_pending_reg also reset to one, m54 with the
+macro enable taking ``||``, m54 without its read window, and m55 with the m54
+change added), and eqy found a difference every time.
 
 A row's cost is nearly all the build of its test, because every row builds its
 own copy, and the first rows of a test build it without help from the compiler
-cache. A unit row took 0.1 to 4 CPU minutes (the ``ecc`` test's own run is
-long), an engines row 1.5 to 3, a ``top_smoke_reduced`` row 1 to 1.5, and a
-proof through eqy adds 0.3 to 0.6 CPU minutes. The run of every row above
-still used the SymbiYosys miter that eqy replaced, and m17, m54 and m55 were
-then proved again through eqy (``make mutants MUTANT_IDS=m17,m54,m55``). A row on the shared top-level
-builds costs far more, because the testbench classes are compiled again for
-every copy, and on a loaded machine those builds can pass the 2,400 s build
-time-out (``BUILD_TIMEOUT``), which counts as an error and never as a catch.
+cache. In the runs by hand with ``MUTANT_IDS`` before the run of every row, a
+unit row took 0.1 to 4 CPU minutes (the ``ecc`` test's own run is long), an
+engines row 1.5 to 3 and a ``top_smoke_reduced`` row 1 to 1.5. The run of
+every row above still used the SymbiYosys miter that eqy replaced, and m17,
+m54 and m55 were then proved again through eqy (``make mutants
+MUTANT_IDS=m17,m54,m55``), where a proof added 0.3 to 0.6 CPU minutes. A row
+on the shared top-level builds costs far more, because the testbench classes
+are compiled again for every copy, and on a loaded machine those builds can
+pass the 2,400 s build time-out (``BUILD_TIMEOUT``), which counts as an error
+and never as a catch.
 
 CI runs the 31 rows of ``mutants/ci_rows.txt``. Every unit file of more than
 100 lines has at least one of them, 15 are control rows, and all are on unit
@@ -607,15 +634,16 @@ m40 and m45. In CI the copies are built as ``make test COVERAGE=1`` built the
 tests (``MUTANT_COVERAGE=1``), and the runner lets one build of each test
 finish before the other rows of that test start. A copy then compiles again
 only the few C++ files that its row changes and takes the rest from the
-compiler cache of the test run. A row that changes more of the generated code
-costs more, so m20 and m32 took about 115 CPU seconds each against 23 to 49
-for the other engines rows. The 36 rows of the units with a choice were first
-run this way with ``MUTANT_IDS``, one at a time, and each was caught or proved
-equivalent (m54, m55). In a ``.ci/run`` on a clean clone with an empty
-compiler cache, four rows at a time on an 8-core machine at a load average of
-about 5, the 30 rows before m66 took 9.7 CPU minutes with the baselines and
-2.4 minutes of wall time, and gave 29 caught and 1 proved equivalent (m55).
-The 31 rows have not yet been run in ``.ci/run``. The rows on
+compiler cache of the test run. The 36 rows of the units with a choice were
+first run this way with ``MUTANT_IDS``, one at a time, and each was caught or
+proved equivalent (m54, m55). A row that changes more of the generated code
+costs more, so in that run m20 and m32 took about 115 CPU seconds each against
+23 to 49 for the other engines rows. In a ``.ci/run`` on a clean clone with an
+empty compiler cache, four rows at a time on an 8-core machine at a load
+average of about 5, the 30 rows before m66 took 9.7 CPU minutes with the
+baselines and 2.4 minutes of wall time, and gave 29 caught and 1 proved
+equivalent (m55). In the last ``.ci/run`` on a clean clone the 31 rows took
+6.7 CPU minutes and ``make mutants`` passed. The rows on
 ``top_lookup_reduced``, ``top_ecc_reduced``, ``top_mgmt``, ``cmp_full`` and
 ``engines_full`` and the other engines rows run with ``make mutants
 MUTANT_IDS=all``.

@@ -1,7 +1,7 @@
 # Dense fills until the first FULL: IPv4, two-way and four-way IPv6, one table
-# in 64 VRFs, then the same at the reduced configuration. CI sends inserts in
-# batches of 16 until the first spill to the overflow store, with searches
-# offered in 20% of cycles.
+# in 64 VRFs, then the same at the reduced configuration. make regress sends
+# inserts in batches of 16 until the first spill to the overflow store, with
+# searches offered in 20% of cycles.
 TESTS += top_fill_v4
 top_fill_v4_TOP   := tb_top_tests
 top_fill_v4_SRCS   = $(TOP_TESTS_SRCS)

@@ -51,7 +51,7 @@ change (see the known issues).
   moves resident entries of the class to their rows in other banks, up to 8
   moves deep, recovering each victim's index through the inverse skew. Each
   bank mixes the folded VRF and fixed tag through its own matrix, so the
-  dense fills reach 88% to 91% of a class's slots.
+  dense fills reach 88% to 91% of a class's slots (`make fill`).
 - FLUSH_VRF writes each bank of a set once, checks the row with the next read
   and sends any way that reads back wrong (a stuck bit) to the fault queue, so
   it ends within its stated bound under any fault.
@@ -69,8 +69,9 @@ change (see the known issues).
   bit are ignored until an update rewrites it, while any other error in it is
   still repaired.
 - SymbiYosys proofs at the reduced size of the five properties of the
-  requirements, each with the same property as concurrent SVA in a bound
-  checker that runs in every Verilator test.
+  requirements, within the limits in the known issues, each property also
+  written as concurrent SVA in a bound checker that runs in every Verilator
+  test that binds its unit.
 - Line, branch and cover-point coverage of `rtl/` from the test runs, and 66
   planted one-line faults (mutants), each caught by a test, proved equivalent
   or, for two, waived with a reason.
@@ -87,7 +88,7 @@ change (see the known issues).
 | `make formal` | the SymbiYosys proofs of CI under `dv/formal`; an undecided or timed-out proof fails; ends with `N passed, N failed` |
 | `make formal-long` | the longer proofs and cover runs under `dv/formal/*/long` (outside CI) |
 | `make mutants` | applies mutant rows of `mutants/table.tsv` to a copy of `rtl/` and runs each row's test (the rows are deliberate test bugs, never applied to the product); CI runs the rows of `mutants/ci_rows.txt`, `MUTANT_IDS=all` runs every row |
-| `make churn` | the churn of the requirements in full, 20,000 operations at full size (outside CI) |
+| `make churn` | the churn of the requirements in full, 20,000 operations at full size (outside CI); `CHURN_TIMEOUT` sets its run limit, two hours by default |
 | `make fill` | the four full-size dense fills one insert at a time, for the exact occupancy of the first FULL (outside CI) |
 | `make flood` | the scrub pass at the reset rate under the full-size memory-error flood, about two million cycles (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, about 85 minutes and 5 GB (outside CI); `SYNTH_UNITS="wtn_cmp ..."` times units alone |
@@ -101,11 +102,11 @@ CI runs `.ci/run`, which installs what it needs and calls `make lint`,
 `make mutants` and, beside the mutants, `make formal`, and prints its wall
 and CPU time. What CI leaves out, for time:
 
-- tests: the full-size `top_smoke` (its reduced run stays, and the full size
-  runs on the shared top-level build), the full-size churn, floods, fills and
-  hard-fault churn, the directed full-size walks other than the two chain
-  walks, and the `engines_full`, `cmp_full`, `ovf_full`, `cmd_reduced` and
-  `csr_reduced` unit runs. `make regress` runs them.
+- tests: the full-size `top_smoke` (CI runs `top_smoke_reduced`), the
+  full-size churn, floods, fills and hard-fault churn, the directed full-size
+  walks other than the two chain walks, and the `engines_full`, `cmp_full`,
+  `ovf_full`, `cmd_reduced` and `csr_reduced` unit runs. `make regress` runs
+  them.
 - seeds: every test runs on seed 1. `make regress` also runs top_lookup,
   top_churn, top_corner, top_ecc, top_flood, top_flood_defaults,
   top_flood_scrub and top_hard_churn on seeds 2 and 3 (`<test>_seed2`,
@@ -115,12 +116,14 @@ and CPU time. What CI leaves out, for time:
   the other top-level tests, the full-size unit runs and the other engines rows
   run with `make mutants MUTANT_IDS=all`.
 - proofs: the insert engine's limits, copies and cover runs, the delete
-  engine's cover run and the four-bank proofs run in `make formal-long`.
+  engine's cover run, the four-bank proofs and slot_leak_resident run in
+  `make formal-long`.
 
 The tools it expects on the path are Verilator 5.052 with verilator_coverage,
 slang, Icarus Verilog 13, Yosys with read_slang, SymbiYosys with yices,
 bitwuzla and abc, eqy for the mutant equivalence proofs, and the OpenROAD flow
-scripts for the synthesis and layout targets.
+scripts for the synthesis and layout targets, whose folder `FLOW_HOME` must
+name.
 
 The files are laid out as follows: `rtl/` holds the design (`rtl/wtn.f` lists
 it, `rtl/wtn_defs.vh` holds every shared width, opcode and offset), `dv/` the
@@ -150,18 +153,20 @@ They have not been run again since.
 | --- | --- | --- | --- |
 | Search latency | one constant, at most 16 cycles | 12 cycles on every result | `make regress`, every top-level test |
 | Searches accepted under saturating load while updates run | at least 15 in every 16 cycles | at least 15 in all 24,842 windows (lookup), 155,398 windows (churn) | `make regress`, top_lookup, top_churn |
+| Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz), with 320 MHz met in every unit layout and in the synthesis runs below | `make regress`, top_lookup, top_churn, `make pnr`, `make synth` |
 | Results against the reference model | every result | 56,991 of 56,991 with 2,404 routes of the clustered length mix | `make regress`, top_lookup |
-| Maintenance cycles per operation, churn of 20,000 operations at 75% occupancy | at most 20 | 4.74 over 20,000 operations, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,618,838 16-cycle windows, 1 scrub pass, 1,660,734 results checked | `make churn`, top_churn_long |
-| Cycles per operation in that churn | at most 320 | 80.9 | `make churn`, top_churn_long |
-| The same churn over 2,000 operations | at most 20 and 320 | 4.55 maintenance cycles and 77.6 cycles per operation, occupancy 74.9% to 75.1% | `make regress`, top_churn |
-| First FULL in a dense fill, after the overflow store is full: IPv4 class on two banks | at least 85% of the class's slots | 89.37% (first spill to the overflow store at 78.59%) | `make fill`, top_fill_v4_exact |
+| Maintenance cycles per operation, churn of 20,000 operations at 75% occupancy | at most 20, and every search returns the longest match among routes committed before it | 4.74 over 20,000 operations, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,618,838 16-cycle windows, 1 scrub pass, 1,660,734 results checked | `make churn`, top_churn_long |
+| Cycles per operation in that churn | one million operations a second (320 cycles an operation at 320 MHz) | 80.9 | `make churn`, top_churn_long |
+| The same churn over 2,000 operations | at most 20, and one million operations a second | 4.55 maintenance cycles and 77.6 cycles per operation, occupancy 74.9% to 75.1% | `make regress`, top_churn |
+| First FULL in a dense fill, after the overflow store is full: IPv4 class on two banks | at least 85% of the class's slots, each failure printed with its prefix | 89.37% (first spill to the overflow store at 78.59%), every FULL printed with its prefix and the occupancy (`run_batch` in `dv/tests/top_fill/top_fill.sv`) | `make fill`, top_fill_v4_exact |
 | The same, four-way IPv6 class on four banks | at least 85% | 90.55% (first spill at 75.98%) | `make fill`, top_fill_v6l_exact |
 | The same, two-way IPv6 class on three banks | at least 85% | 88.34% (first spill at 70.69%) | `make fill`, top_fill_v6s_exact |
 | The same, one IPv4 table in VRFs 0 to 63 | at least 85% | 91.15% (first spill at 78.54%) | `make fill`, top_fill_vrf_exact |
 | Maintenance cycles for one copy of an insert, walk included | at most 19 (specification) | 19 for copy 0 of a two-copy route walking 8 deep, 288 cycles under one slot in 16 | `make regress`, engines_full |
 | Single-bit flip corrected in place | within 4,096 cycles | worst 360 cycles | `make regress`, top_ecc |
+| Double-bit error in a bank slot or a default entry | enters the fault queue with bank, set and way | one FAULT_HEAD entry of the uncorrectable kind with the bank, set and way of the slot, for a slot of a hot route with commands running and for an IPv6 default entry (bank NUM_BANKS + 1, the VRF as set). Repair leaves the slot as it is, and WRITE_SLOT or a new default rewrites it | `make test`, top_ecc |
 | Repair with every repair queue full at saturating load | within 4,096 cycles | worst 2,162 cycles | `make regress`, ecc (unit) |
-| Repair during a flood of single-bit errors with commands and saturating searches | within 4,096 cycles of the reporting read | worst 2,507 cycles (top_flood), 2,953 cycles with the scrubber at rate 64 (top_flood_scrub) | `make regress`, top_flood, top_flood_scrub |
+| Repair during a flood of single-bit errors with commands and saturating searches | within 4,096 cycles, counted from the reporting read as the specification does (the known issues give the case of a dropped report) | worst 2,507 cycles (top_flood), 2,953 cycles with the scrubber at rate 64 (top_flood_scrub) | `make regress`, top_flood, top_flood_scrub |
 | Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 4,268 (one copy), DELETE 4,140 (one copy), MODIFY 4,348 (four copies), over 607 commands | `make regress`, top_flood |
 | FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,483 cycles over 119 rows idle, 134,478 over 99 rows loaded, every stuck way in the fault queue; reduced: 208 idle, 494 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
 | Commands with stuck bits in route rows, defaults and the scrubber under saturating searches | within their stated bounds | 3,000 operations, longest INSERT 1,500, DELETE 925, MODIFY 876 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 604 against 12,968 | `make test`, top_hard_churn_reduced |
@@ -170,11 +175,12 @@ They have not been run again since.
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 41,082 flips and 11,522 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,049 to 1,047,068 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,580 cycles after its reporting read | `make flood`, top_flood_scrub_long |
+| Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes. The IPv4 and IPv6 /0 defaults of one VRF are inserted, the IPv4 one again (EXISTS) and then deleted and the IPv6 one modified, and an IPv6 default is written and read back through the default-table window, with every search checked against the model. FLUSH_VRF of a VRF holding IPv4, IPv6 and /0 routes completes under searches, and its searches then miss. READ_SLOT of a bank slot matches the backdoor, and of every overflow entry the model. CLASS_OCC of every class equals a backdoor count of valid slots after loading, after the counter checks, after re-enables and after a layout change | `make test`, top_corner, top_mgmt |
 | RTL line and branch coverage | at least 90% each | 99.6% of lines (2,568 of 2,579) and 99.4% of branches (946 of 952), merged over the 52 runs of `make test` at both configurations, 9 exclusions with their reasons in `dv/coverage/exclusions.txt` (report taken again on the CI run's data after the exclusion of the ECC state case's default arm was moved back to its line) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
-| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 64 older rows ran in 71.3 CPU minutes with the baselines and 76 minutes of wall time on the RTL before the stuck-slot rule; the 34 rows of the units and tests that the rule changed, with the two new rows of wtn_ecc_stuck, ran again on the present lines in 73.0 CPU minutes and 24 minutes of wall time (32 caught, m17 equivalent, m18 waived), two rows at a time on a loaded 8-core machine | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
-| Proofs of the requirements at the reduced size | five properties, each proof decided | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | about 30 minutes (and at most 100 CPU minutes, so that a 2-core machine stays within CI's limit) | 8.7 minutes of wall time and 48.4 CPU minutes (lint 1.2, elab 0.5, test 35.6, coverage 0.0, mutants 6.7 for 31 rows and formal 4.4 CPU minutes, as `.ci/run` prints them; user and system time of the whole run 48.4 minutes) on a clean clone with an empty HOME and an empty compiler cache, on an 8-core machine with another test run starting beside it in its last three minutes; 57 passed, 0 failed. Not measured again on two cores: the earlier tree's run of 56.0 CPU minutes took 31.1 minutes held to two cores (`taskset`) | `.ci/run` |
+| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 64 older rows ran in 71.3 CPU minutes with the baselines and 76 minutes of wall time on the RTL before the stuck-slot rule; the 34 rows of the units that the rule changed, the units next to them and the tests that changed with it, the two new rows of wtn_ecc_stuck among them, ran again on the present lines in 73.0 CPU minutes and 24 minutes of wall time (32 caught, m17 equivalent, m18 waived), two rows at a time on a loaded 8-core machine | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
+| Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
+| CI time | aims at half an hour | 8.7 minutes of wall time and 48.4 CPU minutes, within our own limit of 100 CPU minutes, which keeps a 2-core machine within CI's limit (lint 1.2, elab 0.5, test 35.6, coverage 0.0, mutants 6.7 for 31 rows and formal 4.4 CPU minutes, as `.ci/run` prints them; user and system time of the whole run 48.4 minutes) on a clean clone with an empty HOME and an empty compiler cache, on an 8-core machine with another test run starting beside it in its last three minutes; 57 passed, 0 failed. Not measured again on two cores: the earlier tree's run of 56.0 CPU minutes took 31.1 minutes held to two cores (`taskset`) | `.ci/run` |
 
 Synthesis of the whole design at full size (`make synth`, ASAP7, slow corner
 WC, 320 MHz, before placement, input and output delays of 625 ps maximum and
@@ -199,10 +205,12 @@ RTL the make pnr size synthesizes whole to 120,709 cells and 31,021.5 um2 with
 passes `make gatesim` (3,135 searches against the reference model with 0
 errors, and every control output known after reset from unknown state).
 
-`make pnr` lays out the twelve units alone at the pnr size, because the
-whole pnr size is past the 40,000 cells at which the flow takes a block unit
-by unit. Every routed unit meets every criterion at 320 MHz: all nets routed,
-no router DRC violation, and no negative setup or hold slack at WC or BC.
+`make pnr` lays out the twelve units alone at the pnr size (two banks of 512
+sets, as the requirements ask, with 512 VRFs and a 16-entry overflow store,
+every other parameter at full size), because the whole pnr size is past the
+40,000 cells at which the flow takes a block unit by unit. Every routed unit
+meets every criterion at 320 MHz: all nets routed, no router DRC violation,
+and no negative setup or hold slack at WC or BC.
 `doc/signoff.rst` gives area, nets, run time and memory.
 
 | Unit | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | Result, `make pnr` |
