@@ -6,7 +6,7 @@ set -u -o pipefail
 
 root=$(pwd)
 size=${WTN_SIZE:-full}
-work=$root/${BUILD_DIR:-build}/synth
+work=$(realpath -m "${BUILD_DIR:-build}")/synth
 config=$root/syn/config.mk
 memory_cap=${SYNTH_MEMORY_CAP:-10737418240}
 mkdir -p "$work"
