@@ -904,6 +904,623 @@ repair and DEF_CMD on one entry    never interleaved; repair reads and writes ba
                                    entry that DEF_CMD replaced in between
 ================================== =================================================
 
+ACL classification
+------------------
+
+This section specifies ACL classification for version 1.1, which the RTL of
+version 1.0 does not have yet.
+
+An ACL rule matches packets on family, ACL table, destination prefix, source
+prefix, protocol and the two L4 ports, and carries a priority and a result.
+Rules are held in banks owned by ACL classes, beside the route classes of
+Classes, and in a small ACL overflow store. Every search makes both lookups in
+its one slot. Banks of route classes are read with the route key and banks of
+ACL classes with the ACL key, so a packet costs one search, the latency stays
+12 cycles and the acceptance figures of Searches hold unchanged. Each ACL
+class gathers rule shapes that fix the same bits. A rule's set in a bank is a
+hash of those bits, and the bits that a rule leaves open are compared through
+its stored lengths and specs, as a route's tag is.
+
+ACL parameters
+~~~~~~~~~~~~~~
+
+=============== ====== ======= ===== ==========================================
+Parameter       Full   Reduced pnr   Meaning
+=============== ====== ======= ===== ==========================================
+ACL_ID_BITS     8      2       8     table id width, at most 8
+RANGE_CHECKERS  16     2       16    range checkers in each of the two pools,
+                                     at most 32
+ACL_OVF_DEPTH   32     4       4     ACL overflow store entries
+=============== ====== ======= ===== ==========================================
+
+The other parameters are those of the Sizes table. At every size a priority
+has 16 bits, a result has NH_BITS bits (ACL_RESULT_BITS), a protocol 8 bits
+and a port 16 bits. There are four ACL classes.
+
+Search and result
+~~~~~~~~~~~~~~~~~
+
+``s_search`` and ``m_result`` gain these signals, sampled and driven with the
+handshakes of Ports.
+
+===================== ===== ============ ========================================
+Signal                Dir   Width        Description
+===================== ===== ============ ========================================
+s_search_src_addr     in    V6_BITS      source address, left aligned like
+                                         ``s_search_addr``
+s_search_proto        in    8            IP protocol
+s_search_sport        in    16           L4 source port
+s_search_dport        in    16           L4 destination port
+s_search_l4_valid     in    1            the ports are present (0 for a packet
+                                         without them, such as a non-first
+                                         fragment)
+s_search_acl_id       in    ACL_ID_BITS  ACL table
+m_result_acl_hit      out   1            a rule matched
+m_result_acl_result   out   NH_BITS      result of the chosen rule
+m_result_acl_priority out   16           priority of the chosen rule
+m_result_acl_error    out   1            a memory error was seen in an ACL bank
+===================== ===== ============ ========================================
+
+============ ==================================================================
+Field        Value
+============ ==================================================================
+acl_hit      1 when a rule of the search's family and table matches (see Rules)
+acl_priority the largest priority among the matching rules (0 on a miss)
+acl_result   the result of a matching rule with that priority (0 on a miss)
+acl_error    1 when any slot of an ACL bank read by this search held a
+             single-bit or double-bit error; corrected data was used and rules
+             with an uncorrectable way were ignored
+============ ==================================================================
+
+The ACL lookup reads one set in every bank owned by an enabled ACL class of
+the search's family, and every ACL overflow entry. The route lookup reads no
+ACL bank, so hit, len, nh and error keep their meaning and error never reports
+an ACL bank. The ACL overflow store is flops without check bits.
+
+When several matching rules share the largest priority, acl_result may come
+from any of them, and the testbench must accept each. Software should give
+overlapping rules distinct priorities. On a miss the packet pipeline applies
+its own default action for the table, so the closing deny ip any any of a list
+is that default, not a rule.
+
+The rules of Searches while disabled and of Consistency cover the ACL lookup
+as well. A search accepted while STATUS.enabled is 0 returns acl_hit 0 and
+acl_error 0 with zero result and priority. A search sees every ACL command
+completed before it was accepted, and the one in flight either complete or not
+started. An ACL command writes a rule with one row write or one ACL overflow
+write, so a search never sees half of it (WRITE_SLOT is the exception, see
+ACL slot access).
+
+Rules
+~~~~~
+
+A rule is identified by its family, table, destination prefix and length,
+source prefix and length, protocol spec, source port spec and destination port
+spec. Its priority (16 bits) and result (NH_BITS bits) are data, rewritten by
+ACL_MODIFY. Prefix bits beyond a length are ignored, and so is the value of a
+spec of kind any. A spec has one of these kinds:
+
+=============== ==== ==========================================================
+Spec            Kind Matches
+=============== ==== ==========================================================
+protocol any    0    every search
+protocol exact  1    a search whose protocol equals the value
+port any        0    every search, whatever ``s_search_l4_valid``
+port exact      1    a search with l4_valid 1 whose port equals the value
+port range      2    a search with l4_valid 1 whose port lies in range checker
+                     n of the spec's pool, n being the value
+=============== ==== ==========================================================
+
+A rule matches a search when all of these hold:
+
+- the family and the table equal the search's family and ``s_search_acl_id``;
+- the search's destination address equals the destination prefix on its first
+  destination-length bits, and the source address the source prefix on its
+  first source-length bits;
+- the protocol spec matches ``s_search_proto``;
+- the source port spec matches ``s_search_sport`` using the source pool, and
+  the destination port spec matches ``s_search_dport`` using the destination
+  pool.
+
+A rule with a port spec other than any therefore never matches a search with
+l4_valid 0. The engine does not look at the protocol to decide whether ports
+exist, which is what l4_valid is for.
+
+Range checkers
+~~~~~~~~~~~~~~
+
+There are two pools of RANGE_CHECKERS checkers, SRC_RANGE n for source ports
+and DST_RANGE n for destination ports. Each checker is one 32-bit register
+holding lo in bits 15 to 0 and hi in bits 31 to 16. A port p lies in the range
+when lo <= p <= hi, so a checker with lo above hi matches no port, and neither
+does the reset value 0x0000FFFF. A rule stores the checker number, not the
+bounds, so one write moves the range of every rule that names the checker.
+
+A checker can be written at any time, enabled or not, and one write changes
+lo and hi together. With B the first cycle in which the write's response is
+offered (see Access timing), a search accepted in cycle B or later sees the
+new range and one accepted in cycle B - 4 or earlier the old range. A search
+accepted in cycles B - 3 to B - 1 sees either the old or the new range. Every
+search sees one whole range, lo and hi from the same write, so a search
+accepted after the write response was received always sees the new range.
+
+ACL classes
+~~~~~~~~~~~
+
+There are four ACL classes, 0 to 3, named 8 to 11 in BANK_OWNER. An ACL class
+has a family, a destination length range [dst_min, dst_max], a source length
+range [src_min, src_max] and three flags: exact_proto, exact_dport and
+exact_sport. A rule meets exact_proto when its protocol spec is exact, and
+exact_dport or exact_sport when that port spec is exact.
+
+A rule is stored in a bank set in one of four shapes, given by its family and
+lengths. An IPv6 rule that fits more than one shape takes the first.
+
+======= ================== ============================== =====================
+Type    Shape              Lengths                        Prefix bits stored
+======= ================== ============================== =====================
+1       IPv4               any                            V4_BITS of each
+2       IPv6 short         both at most V6_BITS/2         V6_BITS/2 of each
+3       IPv6 destination   source 0                       V6_BITS of the
+                                                          destination
+4       IPv6 source        destination 0                  V6_BITS of the source
+======= ================== ============================== =====================
+
+The class of a rule is the lowest-numbered enabled ACL class of its family
+whose ranges hold both of its lengths and whose flags it meets. A rule with no
+stored shape (an IPv6 rule with both lengths above 0 and one above
+V6_BITS/2), or with no such class, has no class and is kept in the ACL
+overflow store. ACL classes may overlap, because the lowest number decides.
+
+The fixed material of a class is the table id, the first dst_min bits of the
+destination prefix, the first src_min bits of the source prefix, the protocol
+when exact_proto is set, the destination port when exact_dport is set and the
+source port when exact_sport is set. Every rule of the class has all of it,
+and so has every search that the rule matches. A rule fills a whole set, and
+its candidate set in each bank of its class is H_b of its fixed material. So
+rules that share all of their class's fixed material have the same candidates,
+and at most as many of them as the class has banks are held in the banks. A
+further one goes to the ACL overflow store. A class with only the table fixed
+(both minimums 0, no flags) therefore holds at most four rules per table on
+four banks.
+
+Set function
+~~~~~~~~~~~~
+
+A class forms the material word X of a rule or a search, W = ACL_ID_BITS +
+2 V6_BITS + 40 bits wide (304 at full size, 58 at the reduced size). Bit k of
+X is counted from its least significant end. From the most significant end, X
+holds:
+
+=============== =========== ===================================================
+Field           Width       Contents
+=============== =========== ===================================================
+table           ACL_ID_BITS table id
+destination     V6_BITS     destination address or prefix, left aligned, bits
+                            from position dst_min on set to 0
+source          V6_BITS     source address or prefix, likewise from src_min on
+protocol        8           protocol when exact_proto is set, else 0
+dport           16          destination port when exact_dport is set, else 0
+sport           16          source port when exact_sport is set, else 0
+=============== =========== ===================================================
+
+A search forms X from its own fields for each ACL class of its family, using
+its ports as given whatever l4_valid. The set of X in bank b is H_b(X) = A_b X
+over GF(2), with no index field added:
+
+* bit j of the set is the XOR of the bits k of X for which bit k of row j of
+  the SET_BITS x W matrix A_b is 1;
+* bit k of row j of A_b is bit 0 of mix32(0x62000000 + 65536 b + 1024 j + k),
+  with mix32 the finalizer of Classes.
+
+The reduced size uses the first SET_BITS rows of the same matrices, and its
+own W. Because every bit of a rule is stored, its set in any other bank of its
+class is computed again from the stored rule, and no inverse is needed.
+
+As an example, take table 3 and an IPv4 class with dst_min = 24, src_min = 0 and
+every flag clear. The rule with destination 198.51.100.0/24, any source,
+protocol 6 and destination port 22 (priority 100, result 7) has
+X = 3 * 2^296 + 0xC63364 * 2^272, which is 0x03C63364 followed by 68 zero hex
+digits. Its protocol and port are left out of X because the class does not
+require them. Row 0 of A_0 is the 304-bit value below, and bit 0 of it is 1
+because mix32(0x62000000) = 0x1F9ECD4D is odd, while bit 1 is 0 because
+mix32(0x62000001) = 0x1F1FC94E is even.
+
+.. code-block:: text
+
+   A_0 row 0  0x12F24E8EAB5071EB724DAB0F2668E816212BAFC8E0E31C0471F54AFCC14615414656FCC825D9
+   A_1 row 0  0xE752CDEF978BA1392DFF2B2F26AFD5021C4E536AD658E49CE837E80D81731C94699843C945C6
+
+X has 13 bits set, bits 274, 277, 278, 280, 281, 284, 285, 289, 290, 294 and
+295 from the destination and bits 296 and 297 from the table id. Row 0 of A_0
+is 1 at six of them (274, 281, 289, 294, 295 and 297), so bit 0 of the set in
+bank 0 is 0. The rule is placed at set 0xD6C of bank 0 or set 0x9E0 of bank 1
+when those banks belong to the class. A rule of table 3 in a class that fixes
+only the table id has X = 3 * 2^296 and is placed at set 0x9CB in bank 0.
+
+Rule layout
+~~~~~~~~~~~
+
+Slot types are read in the context of the bank's owner class. In a bank owned
+by an ACL class a rule fills a set, and every one of its ways holds valid 1
+and the type of the rule's shape (1 to 4 above). Its payload is the
+concatenation of slot bits 59 to 0 of its ways, way 0 first (most
+significant), so it has WAYS x 60 bits: 240 at full size and 120 at the
+reduced size. Every bit of the rule is stored. The fields, from the most
+significant payload bit down, are:
+
+============== ========= =========== ==========================================
+Field          Offset    Width       Contents
+============== ========= =========== ==========================================
+table          0         8           table id, upper bits 0
+dst_len        8         8           destination length
+src_len        16        8           source length
+protocol       24        8           value, 0 for kind any
+proto_kind     32        2           0 any, 1 exact
+dport_kind     34        2           0 any, 1 exact, 2 range
+sport_kind     36        2           0 any, 1 exact, 2 range
+dport          38        16          port or checker number, 0 for kind any
+sport          54        16          port or checker number, 0 for kind any
+priority       70        16
+result         86        NH_BITS
+prefixes       86 +      see below   by shape, bits beyond each length 0
+               NH_BITS
+============== ========= =========== ==========================================
+
+The offset of a field is the position of its first bit counted from the most
+significant payload bit. The prefix field holds, for type 1, the destination
+and then the source prefix (V4_BITS each), for type 2 the first V6_BITS/2 bits
+of the destination and then of the source prefix, for type 3 the destination
+prefix and for type 4 the source prefix. The rest of the payload is 0. Each
+shape fits the payload at both sizes:
+
+=================================== ============= ==============
+Bits used                           Full          Reduced
+=================================== ============= ==============
+fields above the prefixes           106           90
+type 1, IPv4                        170 of 240    106 of 120
+type 2, IPv6 short                  234 of 240    98 of 120
+type 3 or 4, IPv6 with one side any 234 of 240    98 of 120
+=================================== ============= ==============
+
+A set of an ACL bank is free when every way has valid 0 and none holds an
+uncorrectable error. It holds a rule when every way is valid and all ways
+carry the same type from 1 to 4, the family being IPv4 for type 1 and IPv6
+otherwise. Any other contents, which only WRITE_SLOT or a memory error can
+make, are neither a rule nor free, and the insert never places a rule there or
+moves it. Nor does it move a rule whose own fields give it a class other than
+the bank's owner (again only WRITE_SLOT can store one).
+
+Searches compare a stored rule as it stands, so a rule written by WRITE_SLOT
+is matched as follows. The 8-bit table field is compared with the search's
+table id, and each prefix on its first min(length, stored width) bits, the
+side that type 3 or 4 leaves out matching every address. A kind code not
+listed for its spec, or a range spec whose checker number is RANGE_CHECKERS or
+more, matches nothing. The class's ranges and flags are not checked. ACL
+commands find a stored rule only when its type, its fields from table to sport
+and its prefix field equal what ACL_INSERT would store for the command's
+rule.
+
+ACL commands
+~~~~~~~~~~~~
+
+An ACL command is a packet on ``s_cmd`` like a route command, executed in the
+same order and one at a time with the route commands, and answered with the
+same completion header. Its header beat is that of Header beat, with the table
+id in bits 47 to 32 in place of the VRF and bits 55 to 48 ignored. A table id
+of 2^ACL_ID_BITS or more is a BAD_COMMAND. The header is followed by the
+destination address beats and the source address beats, laid out as the
+address beats of a route command (one each for IPv4, two each for IPv6), then
+the rule beat and the data beat.
+
+======== ============ ============================== ============ ============
+Opcode   Name         Beats after the header         IPv4 length  IPv6 length
+======== ============ ============================== ============ ============
+7        ACL_INSERT   destination, source, rule,     5            7
+                      data
+8        ACL_DELETE   destination, source, rule      4            6
+9        ACL_MODIFY   destination, source, rule,     5            7
+                      data
+10       FLUSH_ACL    none (family ignored)          1            1
+======== ============ ============================== ============ ============
+
+Rule beat:
+
+======== ============ ===========================================================
+Bits     Field        Meaning
+======== ============ ===========================================================
+63:56    dst_len      destination length
+55:48    src_len      source length
+47:40    protocol     protocol value
+37:36    proto_kind   0 any, 1 exact
+35:34    dport_kind   0 any, 1 exact, 2 range
+33:32    sport_kind   0 any, 1 exact, 2 range
+31:16    dport        destination port, or checker number for kind range
+15:0     sport        source port, or checker number for kind range
+======== ============ ===========================================================
+
+Bits 39 and 38 are ignored. The data beat holds the priority in bits 63 to 48
+and the result in bits NH_BITS-1 to 0, and its other bits are ignored.
+
+Malformed ACL packets. Besides the cases of Malformed packets (an unknown
+opcode, a tlast before the last beat or missing on it), an ACL packet is
+malformed when a length is above V4_BITS (IPv4) or V6_BITS (IPv6), the table
+id is 2^ACL_ID_BITS or more, proto_kind is 2 or 3, a port kind is 3, or a range
+spec's checker number is RANGE_CHECKERS or more. The value of a spec of kind
+any is not checked. A malformed packet changes nothing and completes
+BAD_COMMAND.
+
+============ ==================================================================
+Status       Meaning for an ACL command
+============ ==================================================================
+OK           done
+EXISTS       ACL_INSERT of a rule whose identity is present; nothing changed,
+             and the stored priority and result are kept
+NOT_FOUND    ACL_DELETE or ACL_MODIFY of a rule not present
+FULL         ACL_INSERT found no room in its class, or the rule has no class,
+             and the ACL overflow store is full; nothing was added, removed or
+             moved
+BAD_COMMAND  malformed packet, nothing changed
+DISABLED     well-formed command decided while STATUS.enabled is 0
+============ ==================================================================
+
+ACL_INSERT adds the rule with its priority and result. It reads the rule's
+candidate sets and the ACL overflow store, and completes EXISTS when either
+holds the identity. A rule with a class is placed in a free candidate set.
+When none is free, the engine looks for room by moving at most two rules of
+the class: a rule in a candidate set to a free candidate set of its own in
+another bank, or that rule to the set of a second rule that moves on to a free
+set of its own. It examines the resident rules of the candidate sets bank by
+bank, then the rules in their other candidate sets, reading the candidate sets
+of at most 15 rules, and never moves a rule with an uncorrectable way. Each
+moved rule is written to its new set before its old set is rewritten, the
+deepest first, so searches find it throughout. A search that finds no room
+changes nothing, and the rule then goes to the ACL overflow store, as a rule
+with no class does at once. ACL_INSERT completes FULL only when the rule needs
+the ACL overflow store and that is full. Which free candidate set a rule is
+placed in, and which rules an insert moves, are not specified, so the
+testbench must not depend on either.
+
+ACL_DELETE removes the rule from every candidate set and ACL overflow entry
+that holds its identity, and ACL_MODIFY rewrites the priority and result
+there. Both complete NOT_FOUND when there is none. A rule with an
+uncorrectable way counts as absent.
+
+FLUSH_ACL removes every rule of the header's table, in both families, from the
+ACL banks and the ACL overflow store. Searches of that table return an ACL
+miss (acl_hit 0, zero result and priority) from the first cycle in which the
+flush is under way, and acl_error still reports the slots they read. The sweep
+is that of FLUSH_VRF, made over the banks of ACL classes. In each set it reads
+every ACL bank, empties one bank's set holding a rule of the table with a row
+write, and reads the set again to check it and to find the next bank. Its
+check reads enter bad ways in the fault queue as those of FLUSH_VRF do (see
+Hard faults). A rule with an uncorrectable way is not recognized and is left
+in place.
+
+FLUSH_VRF skips the banks of ACL classes, and route commands never touch the
+ACL overflow store. ACL commands never touch route banks, the overflow store
+or the default table.
+
+Bounds. A rule is a single copy that is never expanded, so ACL_INSERT makes at
+most two insert-engine transactions of at most 19 maintenance cycles in all
+(16 reads and 3 writes for two moves, or 16 reads and the ACL overflow write),
+and ACL_DELETE and ACL_MODIFY make one delete-engine transaction, as route
+commands of one copy do. No ACL transaction is longer than the route
+transactions of the same engine, so the requester waits of Command semantics
+hold with ACL commands in the mix, and the bounds are those of route commands
+with n = 1. FLUSH_ACL is 2^SET_BITS + n + 3 transactions, n being the ACL bank
+rows holding rules of the table when it starts and the three being the raising
+and dropping of the flush register and the ACL overflow flush. Under the
+conditions of Command semantics (accepted while ``m_cpl_tready`` is high and no
+earlier command is queued or running), the completion is offered within these
+numbers of cycles of the beat with tlast:
+
+=============================================== ====================== ====================
+ACL command                                     Full                   Reduced
+=============================================== ====================== ====================
+ACL_INSERT                                      10,174                 1,342
+ACL_DELETE or ACL_MODIFY, rule stored once      4,776                  808
+ACL_DELETE or ACL_MODIFY, rule repeated by      5,256                  840
+WRITE_SLOT
+FLUSH_ACL, one set with k banks holding the     4,728 (k + 1)          760 (k + 1)
+table, from the request of its first read to
+its last operation
+FLUSH_ACL, whole command                        4,728 (4,099 + n) + 48 760 (11 + n) + 48
+FLUSH_ACL, every row of 16 ACL banks (2 at the  329,234,328            20,568
+reduced size) holding the table
+=============================================== ====================== ====================
+
+ACL slot access
+~~~~~~~~~~~~~~~
+
+READ_SLOT and WRITE_SLOT reach a slot of an ACL bank as any bank slot (space
+0), one 64-bit way at a time. A rule written by WRITE_SLOT therefore takes
+WAYS commands, and searches in between see the set as its ways then stand. The
+ACL class's occupancy follows every write.
+
+The ACL overflow store is a location space of its own. Its location beat has
+bits 63 and 62 set and the entry in bits 47 to 16, and an entry of
+ACL_OVF_DEPTH or more is a BAD_COMMAND. Bit 62 is ignored when bit 63 is 0.
+An ACL overflow entry is seven beats:
+
+====== =====================================================================
+Beat   Contents
+====== =====================================================================
+A      [63] valid, [62] family, [47:32] table id; other bits read 0 and
+       are ignored on write
+B, C   destination prefix, V6_BITS left aligned as in a command's IPv6
+       address beats (an IPv4 prefix in bits 63 to 32 of B)
+D, E   source prefix, likewise
+F      rule beat
+G      data beat
+====== =====================================================================
+
+A successful READ_SLOT of an ACL overflow entry completes with the header and
+beats A to G (8 beats), and WRITE_SLOT of one takes the header, the location
+and beats A to G (9 beats). WRITE_SLOT checks beats A and F as ACL_INSERT
+checks its header and rule beat, completing BAD_COMMAND otherwise, and stores
+the entry as ACL_INSERT would store the rule, with prefix bits beyond each
+length and the values of specs of kind any set to 0. A written entry with
+valid 0 is empty. The beats after A of an empty entry read back undefined.
+WRITE_SLOT does not look for the identity elsewhere, so it can store a second
+copy of a rule. ACL_INSERT then completes EXISTS, and ACL_DELETE and
+ACL_MODIFY act on every copy. ACL_OVF_COUNT follows every write. Reset empties
+the ACL overflow store, and
+the init sweep leaves every set of every bank free.
+
+ACL registers
+~~~~~~~~~~~~~
+
+The ACL registers sit in offsets that version 1.0 leaves unmapped, and three
+version 1.0 registers gain fields.
+
+=========== ================ ====== ============ ====================================
+Offset      Name             Access Reset        Contents
+=========== ================ ====== ============ ====================================
+0x008       STATUS           RO     see text     [19:16] acl_density_warn, one bit
+                                                 per ACL class
+0x048       VERSION          RO     0x00010001   version 1.1
+0x04C       ACL_OVF_COUNT    RO     0            valid ACL overflow entries
+0x050       PARAM2           RO     config       [7:0] ACL_ID_BITS, [15:8]
+                                                 RANGE_CHECKERS, [31:16] ACL_OVF_DEPTH
+0x180+16a   ACL_CFG a        RW     0            [0] family, [1] exact_proto,
+                                                 [2] exact_dport, [3] exact_sport,
+                                                 [31] enabled
+0x184+16a   ACL_OCC a        RO     0            valid slots in the banks of ACL
+                                                 class a
+0x188+16a   ACL_LEN a        RW     0            [7:0] dst_min, [15:8] dst_max,
+                                                 [23:16] src_min, [31:24] src_max
+0x200+4b    BANK_OWNER b     RW     0            [3:0] class, 8 to 11 being ACL
+                                                 classes 0 to 3, [31] owned
+0x340       COUNTER 16       RO     0            ACL_HITS
+0x344       COUNTER 17       RO     0            ACL_ERR_RESULTS
+0x400+4n    SRC_RANGE n      RW     0x0000FFFF   [15:0] lo, [31:16] hi
+0x480+4n    DST_RANGE n      RW     0x0000FFFF   [15:0] lo, [31:16] hi
+=========== ================ ====== ============ ====================================
+
+Here a runs from 0 to 3, so ACL class a is at the offset that class 8 + a
+would have in the CLASS_CFG rows, and n runs from 0 to RANGE_CHECKERS - 1.
+The offsets of checkers n = RANGE_CHECKERS and above are unmapped. ACL_CFG,
+ACL_LEN and BANK_OWNER are class registers under Changing the layout. A write
+to one is refused unless CTRL.enable is 0 and STATUS.idle is 1, and the first
+enable after a write of any of them clears every bank, the
+overflow store and the ACL overflow store and zeroes every occupancy counter
+and ACL_OVF_COUNT. The range checkers are not class registers. The counters
+follow the rules of Counters.
+
+=== ================ ====================================================
+n   Counter          Counts
+=== ================ ====================================================
+16  ACL_HITS         results with acl_hit set
+17  ACL_ERR_RESULTS  results with acl_error set
+=== ================ ====================================================
+
+ERR_RESULTS counts results with error set, which covers route banks only. The
+other counters count ACL traffic as route traffic: CMD_* the completions
+of ACL commands by status, MAINT_CMD their maintenance cycles, and CORRECTED,
+UNCORRECTABLE, DROPPED, REPAIRS and STUCK the slots of ACL banks.
+
+Enable check. Besides the checks of Classes, the enable check fails when, for
+an enabled ACL class, dst_min is above dst_max or src_min above src_max,
+dst_max or src_max is above the family's width (V4_BITS or V6_BITS), the class
+owns no bank, or the class is IPv6 and its ranges admit no stored shape
+(dst_min and src_min both above 0 and one of them above V6_BITS/2). It also fails when an
+owned bank names class 12 to 15 or a disabled ACL class. A failed check leaves
+the engine disabled and sets STATUS.config_error.
+
+Density. With the ACL overflow store full, the first ACL_INSERT that completes
+FULL comes at or above 85% of the class's slots for an ACL class of at least
+four banks filled with rules whose fixed material is drawn uniformly from at
+least 2^(SET_BITS + 8) values. An enabled ACL class owning fewer than four
+banks is accepted and sets its bit in STATUS[19:16], with the timing of the
+route classes' density_warn bits.
+
+Example layout
+~~~~~~~~~~~~~~
+
+An edge router with many ACL tables and a modest route table could split its
+16 banks as below. Rules are written source first, as in common router ACL
+syntax, and the class order matters because a rule goes to the lowest class
+that takes it.
+
+====== ====================== ======================================== =========================
+Banks  Class                  Setup                                    Fixed material
+====== ====================== ======================================== =========================
+0-1    route class 0          IPv4 /16 to /32, P = 24
+2-3    route class 4          IPv6 /24 to /64, P = 32
+4-7    ACL class 0 (8)        IPv4, destination /24 to /32, source     table, destination bits
+                              /0 to /32                                0 to 23
+8-9    ACL class 1 (9)        IPv4, destination /0 to /23, source /8   table, source bits
+                              to /32                                   0 to 7
+10-13  ACL class 2 (10)       IPv4, destination /0 to /32, source /0   table, protocol
+                              to /32, exact_proto
+14-15  ACL class 3 (11)       IPv6, destination /32 to /128, source    table, destination bits
+                              /0 to /128                               0 to 31
+====== ====================== ======================================== =========================
+
+=================================================== ============================================
+Rule                                                Held by
+=================================================== ============================================
+permit tcp any host A eq 22                         ACL class 0 (destination /32)
+permit tcp any 192.0.2.0/24 range 6000 6010         ACL class 0, the range being a checker of
+                                                    the destination pool
+deny ip 10.0.0.0/8 any                              ACL class 1 (source /8, destination /0)
+permit udp any any eq 53                            ACL class 2
+permit icmp any any                                 ACL class 2
+permit tcp any any range 6000 6010                  ACL class 2
+IPv6 rule with both prefixes at /64 or shorter and  ACL class 3, type 2
+the destination at /32 or longer
+permit tcp any host 2001:db8::1 eq 22               ACL class 3, type 3
+IPv6 rule with a source host and destination any    ACL overflow store (destination below /32)
+deny ip any any at the end of a list                the table's default action, no rule
+=================================================== ============================================
+
+The sharing limit applies per class: class 0 holds at most four rules per
+table and destination /24 in its banks, class 1 two per table and source /8,
+class 2 four per table and protocol, and class 3 two per table and
+destination /32. A table with permit udp any any lines for ports 53, 123, 161,
+500 and 514, say, puts the fifth in the ACL overflow store. Where a list has
+many such lines, a class with exact_proto and exact_dport numbered below class
+2 spreads them by port. Classes 1 and 3 own two banks each and set their
+acl_density_warn bits. They suit lists with a few source-prefix lines per
+table and a few thousand IPv6 rules, well below the figure of a four-bank
+class. The IPv6 route class is below its three-bank minimum and sets its
+density_warn bit, as Classes describes.
+
+ACL memory errors
+~~~~~~~~~~~~~~~~~
+
+Each way of a rule is a slot with its own check bits, so Memory errors, Hard
+faults and Stuck slots hold for ACL banks as written. Searches correct a
+single-bit error and set acl_error on every search that reads the set before
+repair, and repair corrects the slot in place within 4,096 cycles under the
+same conditions. Scrub reads ACL banks like any bank, and the fault queue,
+the known-poison list and the stuck lists take ACL slots like any slot. A rule
+with an uncorrectable way is ignored by searches, which set acl_error, counts
+as absent for ACL commands and FLUSH_ACL, and is never moved by an insert. Its
+set is not free until WRITE_SLOT has written every way empty.
+
+ACL requests that meet
+~~~~~~~~~~~~~~~~~~~~~~
+
+================================== =================================================
+Requests                           Outcome
+================================== =================================================
+range checker write and a search   a search accepted in cycle B or later sees the
+                                   new range, in B - 4 or earlier the old one, and
+                                   in between either, never lo and hi of two writes
+search and an ACL command on the   the search sees the rule before or after the
+same rule                          command, never half of it; a rule moved by an
+                                   insert is found throughout
+two matching rules of equal        acl_priority is that priority and acl_result
+priority                           the result of either rule
+ACL command and route command      executed one at a time in arrival order, each
+                                   completed before the next starts
+FLUSH_ACL and a search of its      the search returns an ACL miss from the first
+table                              cycle the flush is under way
+FLUSH_VRF and rules                no effect on ACL banks or the ACL overflow store
+================================== =================================================
+
 Integration
 -----------
 
