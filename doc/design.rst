@@ -1063,3 +1063,826 @@ turn (6), so no tick is lost at SCRUB_RATE of 256 or more. For example, at
 full size with a steady repair flood and both engines busy, a round of 136
 wtn_ecc transactions and 53 slots of the others takes about 4,900 cycles, in
 which 19 ticks come, and wtn_ecc's turn serves all of them.
+
+ACL classification
+------------------
+
+This section is the plan for ACL classification in version 1.1, which the
+present RTL does not have yet.
+
+Every search makes both lookups in its one slot. Banks owned by an ACL class
+are read at the set that the ACL set function gives for the search and are
+compared as rules, the ACL overflow store is compared in cycle 3 beside the
+route overflow store, and wtn_arb picks the highest priority beside the
+longest length. The result keeps its latency of 12 cycles. What software and
+the testbench see (rule layout, set function, commands, registers) is in the
+interface specification under ACL classification, and the shared widths,
+offsets and codes it names are in ``rtl/wtn_defs.vh``.
+
+The plan adds these modules:
+
+================= =================== ================ ==========================================
+Module            Parent              Own parameters   Job
+================= =================== ================ ==========================================
+wtn_acl_hash      wtn_key             BANK             one bank's ACL matrix as fixed XOR wiring
+wtn_cmp_acl       wtn_cmp             -                rule compare and identity flag of one bank
+                                                       (one instance per bank)
+wtn_acl_unpack    wtn_cmp_acl,        -                rule fields of a row, and whether the row
+                  wtn_ins_walk                         holds a rule
+wtn_acl_pack      wtn_ins             -                row data of a rule
+wtn_acl_class     wtn_ins, wtn_del    -                ACL class and banks of a rule
+wtn_acl_ovf       wtn_top             -                ACL overflow store, compared in cycle 3
+                                                       and reduced in cycles 4 to 6
+wtn_acl_ovf_entry wtn_acl_ovf         -                one ACL overflow entry and its compares
+================= =================== ================ ==========================================
+
+The common parameter set grows by ACL_ID_BITS, RANGE_CHECKERS and
+ACL_OVF_DEPTH (full defaults 8, 16 and 32), which every module takes after
+REPAIR_DEPTH. The reduced size adds ACL_ID_BITS=2 RANGE_CHECKERS=2
+ACL_OVF_DEPTH=4 and the pnr size ACL_OVF_DEPTH=4. None of them can be derived
+from the others, because the pnr size keeps the full address widths but not
+the full store.
+
+``wtn_defs.vh`` already holds the rule layout, the material word offsets, the
+command beats and the register map. The RTL adds the widths below, and two
+changes that every unit sees. BO_BITS becomes 5 ({owned, class[3:0]}), and
+MOP_BITS becomes 5, so that the new operations take codes 16 and up and no
+unit of version 1.0 decodes one of them by accident.
+
+================= ============================================== ==============
+Name              Value                                          Full, reduced
+================= ============================================== ==============
+ACL_MAT_BITS      ACL_ID_BITS + 2 V6_BITS + 40, the width W of   304, 58
+                  the material word
+ACL_KEY_BITS      ACL_ID_BITS + V6_BITS + 55, see the ACL key    191, 65
+ACC_BITS          one ACL class on the configuration bus:        37, 37
+                  {enabled, family, exact_proto, exact_dport,
+                  exact_sport, src_max, src_min, dst_max,
+                  dst_min}
+CHECKER_BITS      $clog2(RANGE_CHECKERS)                         4, 1
+ACL_OVF_IDX_BITS  index of an ACL overflow entry                 5, 2
+ACL_OVF_CNT_BITS  $clog2(ACL_OVF_DEPTH + 1)                      6, 3
+KIND_ACL          2'd3, a whole-set rule for wtn_ins_pick and    -
+                  wtn_ins_walk
+================= ============================================== ==============
+
+Every decode of BANK_OWNER takes bit 3 of the class as the ACL flag. Route
+decodes keep their three-bit class index and are qualified with the flag
+cleared, so a bank of an ACL class is never an enabled route bank. This
+touches wtn_key, wtn_cmp, wtn_top (occupancy), wtn_ins_class, wtn_del and
+wtn_csr_check.
+
+The ACL key
+~~~~~~~~~~~
+
+A slot carries one bundle of ACL fields, the ACL key, beside the route fields
+it already has. A search fills it from its ports, and a maintenance operation
+from its request. The destination rides in the existing address field, its
+length in the length field, the result in the next-hop field and the family
+in the family field, so the key holds only the rest. Commands hand over rules
+normalized as ACL_INSERT stores them (prefix bits beyond a length and the
+value of a spec of kind any set to 0), so two equal identities have equal
+bits.
+
+============ ============== ================================ ===============================
+Field        Width          Search                           Rule (maintenance)
+============ ============== ================================ ===============================
+table        ACL_ID_BITS    ``s_search_acl_id``              table id
+src          V6_BITS        ``s_search_src_addr``            source prefix
+src_len      8              0                                source length
+protocol     8              ``s_search_proto``               protocol value
+proto_kind   2              0                                protocol spec kind
+dport_kind   2              0                                destination port spec kind
+sport_kind   2              0                                source port spec kind
+dport        16             ``s_search_dport``               port or checker number
+sport        16             ``s_search_sport``               port or checker number
+l4_valid     1              ``s_search_l4_valid``            0
+============ ============== ================================ ===============================
+
+Slot pipeline with the ACL side
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table adds the ACL work to the cycles of Slot pipeline. Everything not
+named here is as before.
+
+===== ============== ==========================================================
+Cycle Unit           Work
+===== ============== ==========================================================
+0     wtn_top        ACL key of the search, or of the granted agent's request,
+                     selected with the rest of the slot
+1     wtn_slot_pipe  ACL key registered into stage 1
+1     wtn_key        per-bank material masked by the owner's ACL class and
+                     multiplied by A_b, both ports against every range checker,
+                     both registered
+2     wtn_key        ACL banks take the ACL set and route banks the skewed set,
+                     enables, registered at the macros
+3     wtn_acl_ovf    every entry compared against the key and the range hits,
+                     ACL overflow writes, updates, flushes and clear
+3     wtn_slot_pipe  ACL flush check, ACL flush register write
+4     wtn_acl_ovf    priorities reduced 32 to 8, identity and free entry, entry
+                     read
+5     wtn_acl_ovf    8 to 2
+5     wtn_cmp        SECDED decode of every slot (unchanged)
+6     wtn_acl_ovf    2 to 1
+6     wtn_cmp        rule unpack and compare in every ACL bank, identity flag,
+                     acl_error
+7     wtn_top        maintenance response with the ACL overflow fields
+7     wtn_arb        16 bank results reduced to 4 by priority
+8     wtn_arb        4 groups and the ACL overflow result reduced to 1
+9     wtn_arb        forced ACL miss
+10    wtn_arb        padding, as now
+11    wtn_arb        result with its ACL fields written into the FIFO
+12    wtn_arb        ``m_result_valid`` from the FIFO head
+===== ============== ==========================================================
+
+Both results therefore come out at the present constant latency of 12 cycles,
+and RESULT_LATENCY, the result FIFO depth and the credit rule stay as they
+are. The work fits without a new stage because every ACL step runs beside a
+route step of similar depth, and the only long one, the set function, fits in
+cycle 1 (see the figures below). Cycle 10 is still spare.
+
+Set function (cycle 1). wtn_key keeps for every bank a registered copy of its
+owner's ACL fields: whether the owner is an enabled ACL class, its family,
+dst_min, src_min and the three flags. ACL classes change only while the engine
+is disabled and idle, so the extra register is never seen by a slot, as with
+the copies in wtn_cmp. The enable check keeps both minimums of an IPv4 class
+at or below V4_BITS, so the ignored low address bits of an IPv4 search never
+reach the material. In cycle 1 the stage-1 fields form one material word
+in the order of the specification (table, destination, source, protocol,
+dport, sport), and each bank ANDs it with its own mask: thermometers of dst_min
+and src_min over the two address fields, and the flags over the three header
+fields. A wtn_acl_hash per bank then multiplies the masked word by A_b, and
+the SET_BITS result is registered per bank. We mask per bank rather than per
+class because 304 AND gates and two thermometer decoders per bank cost less
+than a 4:1 mux of four masked words into every bank.
+
+The rows of the 16 full-size matrices hold 129 to 178 ones (154 on average),
+so a set bit is an XOR of at most 178 material bits, eight levels of
+two-input XOR. Bank 0 alone would need 1,833 two-input XORs. In a sketch of
+that bank (material register, per-bank mask decode, set register), Yosys
+shared terms between the rows down to about 1,180 XOR and XNOR gates, and the
+bank took 2,290 generic cells besides its flops. Mapped to the ASAP7 RVT cells
+and timed with OpenSTA at the slow corner with an ideal clock and no wires,
+its worst path was 804 ps, from the dst_min copy through the thermometer, the
+AND and seven XOR levels. Each material bit fans out to about 100 gates in 16
+banks, which the flow buffers in two or three levels, so the cycle holds with
+more than 2 ns to spare and the set function needs no stage of its own. A
+maintenance ACL_KEY uses the same path, with the key taken from its request.
+
+Range checkers (cycle 1). wtn_key compares the stage-1 source port with every
+source checker and the destination port with every destination checker, lo <=
+port and port <= hi, straight from the registers of wtn_csr. That is 2 x 16 x
+2 comparators of 16 bits at full size. The two hit vectors (RANGE_CHECKERS
+bits each) are registered at the end of cycle 1 and again into cycle 3, where
+wtn_acl_ovf uses them, and wtn_slot_pipe carries them on to cycle 6 for
+wtn_cmp. A checker write takes effect at the end of cycle B - 1, so a search
+accepted in cycle B - 1 or later sees the new range and one accepted in B - 2
+or earlier the old one, inside what the specification allows (new from B, old
+up to B - 4). lo and hi come from one register in one cycle, so no search
+mixes two writes.
+
+Bank address mux (cycle 2). Per bank, the registered ACL flag of the owner
+picks the set. An ACL bank takes its registered ACL set when the slot is a
+search accepted while enabled and the owner is an enabled ACL class of the
+search's family, or when the slot is an ACL_KEY that names the bank in its
+mask. A route bank takes the skewed set as before, and READ_KEY and READ_MOVE
+never enable an ACL bank. READ_SETS, WRITE_ROW and INIT_ROW use the given sets
+whatever the owner.
+
+ACL overflow store (cycles 3 to 6). wtn_acl_ovf follows wtn_ovf. The entries
+are flops holding the normalized rule (valid, family, table, both prefixes and
+lengths, specs, priority and result, 364 bits at full size), and reset empties
+them. An IPv4 entry compares its prefixes on at most V4_BITS bits. In cycle 3
+every entry compares itself against the slot's key and the range hits for a
+search, and checks its identity against the key for ACL_KEY and
+ACL_OVF_UPDATE.
+Writes, updates and flushes land at the end of cycle 3. Cycles 4 and 5 reduce
+the match vector four to one with wtn_ovf_level, cycle 6 picks the last with
+wtn_len_pick, and wtn_first_set finds the first free entry in cycle 4. Cycle
+4 takes the priorities and results straight from the entries, which still
+hold the slot's cycle-3 state, as in wtn_ovf. At the reduced and pnr sizes (4
+entries) cycle 4 already gives one candidate and the later levels pass it on.
+Entry compares are about 570 ps in a mapped sketch of four entries before the
+key's fanout to 32 entries is buffered.
+
+Rule compare (cycles 5 and 6). Cycle 5 decodes every slot as now. In cycle 6
+each bank's wtn_cmp_acl, working only when its owner is an enabled ACL class,
+does the following on the decoded ways:
+
+1. The set holds a rule when every way is valid, free of uncorrectable
+   errors, and of one type from 1 to 4. The type gives the family and the
+   shape.
+2. wtn_acl_unpack cuts the fields at the fixed offsets and places the prefix
+   field of the shape into left-aligned destination and source words.
+3. Each prefix is compared on its care bits, the thermometer of its stored
+   length ANDed with the width the shape stores (V4_BITS, V6_BITS/2, V6_BITS,
+   or none for the side that type 3 or 4 leaves out). This gives the
+   min(length, stored width) rule of the specification.
+4. The 8-bit table field is compared with the zero-extended table id, the
+   protocol and both ports with their specs. A port range spec selects its
+   checker's hit bit, a checker number of RANGE_CHECKERS or more or an
+   unlisted kind code matches nothing, and a port spec other than any needs
+   l4_valid.
+5. The rule hits when the set holds a rule of the search's family and every
+   compare passes. For ACL_KEY the identity flag is set instead when the type
+   is the one ACL_INSERT would choose for the key (worked out once in wtn_cmp,
+   not per bank) and the fields from table to sport and the prefix field equal
+   the key's.
+
+Per bank the hit, priority and result are registered into cycle 7, and the
+identity flag goes into the response as the exact flag of way 0. One rule
+fills the set, so there is no pick among ways. The route compare of an ACL
+bank is disabled, and the error OR is split, so ``s7_error`` covers route
+banks and ``s7_acl_error`` ACL banks. A sketch of one bank's rule compare
+(three shapes, both prefixes, the specs and the identity) took 2,420 generic
+cells and 1,270 ps at the slow corner after mapping, beside the route compare
+of the same cycle.
+
+Priority arbitration (cycles 7 to 11). wtn_arb reduces the 16 bank results
+to 4 in cycle 7 with wtn_ovf_level, and in cycle 8 picks among the four groups
+and the ACL overflow result with wtn_len_pick, the ACL overflow store last on
+a tie. Both modules gain a KEY_BITS parameter (default LEN_BITS), so the
+route instances do not change and the ACL ones compare 16-bit priorities. In
+sketches a 4:1 pick of 16-bit keys with a 20-bit payload took 730 generic
+cells and 753 ps, and a 5:1 pick 1,140 cells and 777 ps. A 17:1 pick in one
+cycle would also fit (1,102 ps) but took 12,400 cells, so we keep the two
+levels. Cycle 9 forces the ACL miss (acl_hit, priority and result 0) when
+the search was accepted while disabled or hit the ACL flush register, and
+acl_error stays as read. The FIFO entry grows by 38 bits.
+
+============================================ ============== =================
+Sketch (one instance)                        Generic cells  Slow-corner path
+============================================ ============== =================
+set function of one bank with its mask       2,290          804 ps
+rule compare of one bank                     2,420          1,270 ps
+ACL overflow entry (sketch of 4 and 8)       2,810 each     570 ps
+priority pick 4:1 / 5:1 / 17:1               730 / 1,140 /  753 / 777 /
+                                             12,420         1,102 ps
+============================================ ============== =================
+
+The cells exclude the sketches' own input and output flops, except for the
+overflow entry, which holds its flops. The paths are register to register
+with no wires and no fanout buffering.
+
+Maintenance
+~~~~~~~~~~~
+
+ACL commands use the maintenance transactions of Maintenance agents unchanged:
+one request per slot, a response broadcast in cycle 7, and one agent holding
+the grant for a whole transaction. A rule fills a set, so every bank write of
+a rule is a whole-row WRITE_ROW. The row field already carries WAYS x 72 bits,
+and wtn_acl_pack fills the data of every way (valid, the shape's type, and 60
+payload bits) with fresh check bits made in cycle 1 as for any row. The
+destination, source and specs do not fit in the route fields, so the request
+gains three fields and six operations.
+
+=============== ================== ============================================
+Field           Width              Used by
+=============== ================== ============================================
+acl_key         ACL_KEY_BITS       ACL_KEY, ACL_OVF_WRITE, ACL_OVF_UPDATE,
+                                   ACL_OVF_FLUSH and ACL_FLUSH (table only)
+prio            16                 ACL_OVF_WRITE, ACL_OVF_UPDATE
+acl_idx         ACL_OVF_IDX_BITS   ACL_OVF_WRITE, ACL_OVF_READ
+=============== ================== ============================================
+
+ACL operations also use family, len (destination length), addr (destination
+prefix), nh (result), mask and evalid.
+
+=============== ==== ===========================================================
+Operation       Code Effect at cycle 3
+=============== ==== ===========================================================
+ACL_KEY         16   reads the masked banks at the sets that the set function
+                     gives for the key under each bank's owner. The response
+                     carries the identity flag of each bank, the ACL overflow
+                     store's identity hit and its first free entry.
+ACL_OVF_WRITE   17   writes ACL overflow entry acl_idx with {evalid, family,
+                     len, addr, acl_key, prio, nh}
+ACL_OVF_READ    18   reads entry acl_idx into the response
+ACL_OVF_UPDATE  19   every entry whose identity equals the key is emptied
+                     (evalid 0) or takes prio and nh (evalid 1)
+ACL_OVF_FLUSH   20   empties every entry of the key's table, both families
+ACL_FLUSH       21   loads the ACL flush register with {evalid, table}
+OVF_CLEAR       6    now empties the ACL overflow store as well
+=============== ==== ===========================================================
+
+ACL_OVF_UPDATE acts on every entry with the identity in one slot, because
+WRITE_SLOT can store one rule in several entries and the specification asks
+ACL_DELETE and ACL_MODIFY to reach them all. The response adds the ACL
+overflow identity hit, the first free entry with its found bit, the live
+count and the entry read by ACL_OVF_READ (valid, family, len, addr, the key
+without l4_valid, priority and result).
+
+The ACL flush register sits in wtn_slot_pipe beside the flush register. A
+search of its table in either family gets ``s7_acl_force_miss``, and so does a
+search accepted while disabled. FLUSH_VRF does not set it, and ACL_FLUSH does
+not set the route force-miss.
+
+Transactions. ACL_INSERT, ACL_DELETE and ACL_MODIFY are one transaction each,
+and FLUSH_ACL is a run of short ones, as FLUSH_VRF is.
+
+================================== ===================================================
+Command                            Operations (slots)
+================================== ===================================================
+ACL_INSERT placed at once          ACL_KEY, WRITE_ROW (2)
+ACL_INSERT, m moves                ACL_KEY, at most 15 victim ACL_KEYs, m + 1
+                                   WRITE_ROWs (at most 19, m at most 2)
+ACL_INSERT spilled or FULL         the reads so far, then ACL_OVF_WRITE or NOP (at
+                                   most 17)
+ACL_INSERT EXISTS                  ACL_KEY, NOP (2)
+ACL_DELETE, ACL_MODIFY             ACL_KEY, WRITE_ROW or NOP, ACL_OVF_UPDATE when
+                                   the store holds the rule (at most 3), and an
+                                   ACL_KEY and WRITE_ROW for every further bank
+                                   holding it (at most 2 NUM_BANKS + 1)
+FLUSH_ACL                          ACL_FLUSH; per set READ_SETS then WRITE_ROW or
+                                   NOP, k + 1 times; ACL_OVF_FLUSH; ACL_FLUSH
+================================== ===================================================
+
+The longest ACL transactions (19 for wtn_ins, 2 NUM_BANKS + 1 for wtn_del)
+are within the route ones (19 and 33), so the grant waits of Maintenance
+agents hold. A read step takes the same 11 cycles from request to next request
+as a route walk step: the response in cycle 7 and four cycles in wtn_ins_walk
+and the request register. Under saturating search load a forced slot comes
+every 16 cycles, so the longest insert takes 19 x 16 = 304 cycles plus the
+completion gap.
+
+ACL_INSERT (wtn_ins). The command fields arrive normalized from wtn_cmd.
+
+1. wtn_acl_class finds the lowest-numbered enabled ACL class of the rule's
+   family whose ranges hold both lengths and whose flags the specs meet,
+   provided the rule has a stored shape, and gives that class's bank mask. A
+   rule with no class gets an empty mask.
+2. ACL_KEY with that mask reads one candidate set in every bank of the class
+   and checks the ACL overflow store. A bank identity flag or the store's
+   identity hit ends the insert with EXISTS and a NOP.
+3. wtn_ins_pick in KIND_ACL takes the lowest bank whose set is free (every way
+   invalid, none uncorrectable), and one WRITE_ROW of the packed rule places it
+   (old_valid all 0).
+4. With no free set the move search runs (below). When it finds room, the
+   writes go deepest first. A rule with no class, or a search that finds no
+   room, takes
+   the first free ACL overflow entry of the step 2 response with
+   ACL_OVF_WRITE, or completes FULL with a NOP.
+
+The free entry of step 2 is still free at step 4, because only the engines
+write the ACL overflow store, and wtn_del cannot run while wtn_ins holds a
+command. The first version of wtn_ins can stop at step 3 and spill whenever
+no set is free, which is a correct insert with a lower density, and the move
+search joins it as a second step.
+
+The move search replaces the route walk for rules. A rule fills a set, so a
+class of four banks is cuckoo hashing with four choices and one entry per
+bucket, and the random walk of the route classes, run to depth 8 over such a
+class, reached the first FULL at 85.5% of the slots on average and at 84.2%
+at worst, below the figure on 5 of 24 random fills. Examining every path of
+at most two moves, with the same budget of reads, reached 90.7% on average and
+89.6% at worst over 96 fills, and it writes at most three rows. These figures
+come from a model of the class in software (random rules of a class fixing
+the table and destination /24, four banks of 4,096 sets, the matrices of the
+specification), not from the RTL.
+
+The search goes depth first in fixed bank order. For each candidate set in
+turn, lowest bank first, it issues an ACL_KEY for the rule held there, built
+from the row already read, and if one of that rule's other candidate sets is
+free it makes one move. If none is, it keeps the three rows returned and
+issues an ACL_KEY for each of their rules, and a free set there gives two
+moves. It stops after 15 ACL_KEYs of resident rules. The registers are the new
+rule, the four candidate rows of the first read, the three rows of the rule
+being examined, the free set's bank and set, and a 2-bit candidate index, a
+2-bit child index and a 4-bit read count. The responses of the deepest reads
+are only tested for a free set and are not kept. A row holding an
+uncorrectable way, or a rule whose own fields give it another class, is
+neither free nor examined. The writes go deepest first: the second rule into
+the free set, the first rule into the second rule's old set, and the new rule
+into the first rule's old set. Each row written is a whole rule re-encoded
+from its corrected data, so a moved rule with a single-bit error moves
+corrected, and old_valid gives the occupancy change (0 for a moved rule, one
+rule's slots for the free set). The three rows written are always distinct.
+wtn_ins_walk gains this mode beside its random walk, using wtn_acl_unpack in
+its third stage in place of cutting a VRF and tag.
+
+ACL_DELETE and ACL_MODIFY (wtn_del). An ACL_KEY with the class's mask (from
+its own wtn_acl_class) finds the rule's bank by the identity flag. ACL_DELETE
+writes that set empty, and ACL_MODIFY writes it back with the priority and
+result fields rewritten. Both fields sit at fixed payload offsets, so the
+patch needs no unpack. When the response shows the identity in the ACL
+overflow store, one ACL_OVF_UPDATE follows. A rule that WRITE_SLOT stored in
+several banks is handled with the skip mask of DELETE, one ACL_KEY and
+WRITE_ROW per bank. NOT_FOUND is decided from the first response.
+
+FLUSH_ACL (wtn_del). This is the FLUSH_VRF machine with another scope and
+match. ACL_FLUSH with evalid 1 comes first, so searches of the table miss from
+their next cycle 3. Each set is swept with READ_SETS of the banks owned by
+ACL classes, wtn_ins_pick in a new PICK_TABLE mode picks the lowest bank whose
+set holds a rule (the test of step 1 of Rule compare) with the table in its
+table field, and one WRITE_ROW writes that set empty. A set with an
+uncorrectable way holds no rule, so it is left as it is. The next READ_SETS
+checks that row and picks the next bank, with the skip mask and the fault
+reports of FLUSH_VRF. After the last set come ACL_OVF_FLUSH and ACL_FLUSH
+with evalid 0, three transactions more than the sets, as the specification
+counts. FLUSH_VRF's READ_SETS mask and pick scope
+become the banks of route classes only.
+
+ACL slot access (wtn_del). READ_SLOT and WRITE_SLOT of an ACL bank are
+unchanged. For the ACL overflow space wtn_cmd assembles beats A to G into the
+command fields, and WRITE_SLOT becomes one ACL_OVF_WRITE. READ_SLOT is one
+ACL_OVF_READ whose response fields wtn_del holds for wtn_cmd's completion
+beats.
+
+Parsing (wtn_cmd). Opcodes 7 to 10 add three body layouts: destination beats,
+source beats and the rule beat, then the data beat for ACL_INSERT and
+ACL_MODIFY, and no body for FLUSH_ACL. A second address register holds the
+source. The checks of Malformed ACL packets are made on the beats as they
+arrive, like the route checks, so the packet is decided at tlast as now.
+Before an engine starts, wtn_cmd zeroes prefix bits beyond each length and the
+value of every spec of kind any, so every engine sees normalized rules. The
+beat counter and the completion builder grow to the 9-beat WRITE_SLOT and the
+8-beat READ_SLOT of an ACL overflow entry.
+
+Registers (wtn_csr)
+~~~~~~~~~~~~~~~~~~~
+
+ACL_CFG a and ACL_LEN a are class registers. They share the write rule and the
+dirty flag of CLASS_CFG and BANK_OWNER (refused unless disabled and idle, and
+the next enable runs the clearing sweep), and reach the units as the
+``acl_class_cfg`` bus. Because the clearing sweep ends with OVF_CLEAR, it
+empties the ACL overflow store too, and its INIT_ROW of set 0 zeroes the ACL
+occupancy counters with the rest. wtn_csr_check adds the ACL class checks and
+the acl_density_warn bits (fewer than four banks), with the timing of the
+route density_warn bits, and fails on a bank owned by class 12 to 15 or by a
+disabled ACL class.
+
+The 2 x RANGE_CHECKERS checkers are plain 32-bit registers with the reset
+value 0x0000FFFF, writable at any time, and reach wtn_key as the
+``range_cfg`` bus (the source pool first). A write takes effect at the end of
+cycle B - 1 like every register, and wtn_key reads the bus in cycle 1 of each
+search without a copy, which gives the visibility stated above. A future
+register copy in front of wtn_key (for fanout, say) would still meet the
+specification, since it allows the compare up to cycle 3.
+
+ACL_OCC a is kept in wtn_top with the route occupancy counters, which become
+12. A WRITE_ROW moves the counter of the written bank's owner by the popcount
+difference of valid bits, whatever the class, so an ACL class counts slots as
+the specification asks (WAYS per rule). ACL_OVF_COUNT is the live count of
+wtn_acl_ovf. Like the route count it drops one cycle late after an
+ACL_OVF_UPDATE or ACL_OVF_FLUSH, which is still before the next slot samples
+it in cycle 4. ACL_HITS and ACL_ERR_RESULTS count two new strobes of wtn_arb.
+
+Unit ports
+~~~~~~~~~~
+
+The tables list what each unit gains. Widths of existing ports follow BO_BITS
+and MOP_BITS.
+
+wtn_top gains the ports of the specification (Search and result):
+``s_search_src_addr``, ``s_search_proto``, ``s_search_sport``,
+``s_search_dport``, ``s_search_l4_valid``, ``s_search_acl_id``,
+``m_result_acl_hit``, ``m_result_acl_result``, ``m_result_acl_priority`` and
+``m_result_acl_error``. Inside it the request mux widens to the new MQ_BITS,
+the response gains the ACL overflow fields, and the occupancy counters
+become 12.
+
+wtn_slot_pipe:
+
+====================== ===== ================== =====================================
+Signal                 Dir   Width              Meaning
+====================== ===== ================== =====================================
+search_src_addr        in    V6_BITS            ``s_search_src_addr``
+search_proto           in    8                  ``s_search_proto``
+search_sport           in    16                 ``s_search_sport``
+search_dport           in    16                 ``s_search_dport``
+search_l4_valid        in    1                  ``s_search_l4_valid``
+search_acl_id          in    ACL_ID_BITS        ``s_search_acl_id``
+s1_acl_key             out   ACL_KEY_BITS       stage-1 ACL key, to wtn_key
+s3_acl_key             out   ACL_KEY_BITS       cycle-3 ACL key, to wtn_acl_ovf
+s3_prio                out   16                 request field
+s3_acl_idx             out   ACL_OVF_IDX_BITS   request field
+s3_sport_hit           in    RANGE_CHECKERS     from wtn_key, carried to stage 5
+s3_dport_hit           in    RANGE_CHECKERS     from wtn_key, carried to stage 5
+s5_addr                out   ADDR_BITS          destination, for the rule compare
+s5_acl_key             out   ACL_KEY_BITS       stage-5 ACL key
+s5_sport_hit           out   RANGE_CHECKERS     source checker hits
+s5_dport_hit           out   RANGE_CHECKERS     destination checker hits
+s7_acl_force_miss      out   1                  disabled or ACL flush hit
+====================== ===== ================== =====================================
+
+wtn_key:
+
+=============== ===== ========================== ======================================
+Signal          Dir   Width                      Meaning
+=============== ===== ========================== ======================================
+s1_acl_key      in    ACL_KEY_BITS               ACL key (the destination is s1_addr)
+acl_class_cfg   in    4*ACC_BITS                 from wtn_csr
+range_cfg       in    2*RANGE_CHECKERS*32        checkers, source pool first
+s3_sport_hit    out   RANGE_CHECKERS             source port in checker n
+s3_dport_hit    out   RANGE_CHECKERS             destination port in checker n
+=============== ===== ========================== ======================================
+
+wtn_acl_hash is combinational, one instance per bank with parameter BANK:
+
+========== ===== ============= ===============================================
+Signal     Dir   Width         Meaning
+========== ===== ============= ===============================================
+material   in    ACL_MAT_BITS  the bank's masked material word
+hash       out   SET_BITS      A_b times the word
+========== ===== ============= ===============================================
+
+wtn_cmp:
+
+=================== ===== ======================== ====================================
+Signal              Dir   Width                    Meaning
+=================== ===== ======================== ====================================
+acl_class_cfg       in    4*ACC_BITS               from wtn_csr, registered inside
+s5_addr             in    ADDR_BITS                destination
+s5_acl_key          in    ACL_KEY_BITS             ACL key
+s5_sport_hit        in    RANGE_CHECKERS           checker hits
+s5_dport_hit        in    RANGE_CHECKERS           checker hits
+s7_acl_bank_hit     out   NUM_BANKS                the bank's rule matched
+s7_acl_bank_prio    out   NUM_BANKS*16             its priority
+s7_acl_bank_result  out   NUM_BANKS*NH_BITS        its result
+s7_acl_error        out   1                        a slot of an ACL bank had an error
+=================== ===== ======================== ====================================
+
+``s7_error`` now covers route banks only, and ``s7_mrsp_rows`` carries the
+identity flag of an ACL bank on way 0.
+
+wtn_cmp_acl (combinational):
+
+=============== ===== ================== ==========================================
+Signal          Dir   Width              Meaning
+=============== ===== ================== ==========================================
+bank_read       in    1                  the bank was read in this slot
+bank_acl        in    1                  the owner is an enabled ACL class
+family          in    1                  slot family
+addr            in    ADDR_BITS          destination
+len             in    LEN_BITS           destination length (identity)
+acl_key         in    ACL_KEY_BITS       ACL key
+sport_hit       in    RANGE_CHECKERS     checker hits
+dport_hit       in    RANGE_CHECKERS     checker hits
+exact_enable    in    1                  the slot is an ACL_KEY
+exact_type      in    3                  type ACL_INSERT would choose, 0 for none
+data            in    WAYS*64            decoded ways
+err             in    WAYS*2             error class per way
+hit             out   1                  the rule matches the search
+prio            out   16                 its priority
+result          out   NH_BITS            its result
+exact           out   1                  the rule has the key's identity
+=============== ===== ================== ==========================================
+
+wtn_acl_unpack and wtn_acl_pack are combinational. wtn_acl_unpack takes a
+row's data and error classes and gives whether it holds a rule, its type,
+family, destination and source (left aligned, with the care masks of their
+shape), lengths, the ACL key fields, priority and result. wtn_acl_pack takes
+the family, destination, length, ACL key, priority and result of a
+normalized rule and gives WAYS x 64 data bits with valid and the type on
+every way.
+
+wtn_acl_ovf:
+
+=============== ===== ================== ==========================================
+Signal          Dir   Width              Meaning
+=============== ===== ================== ==========================================
+s3_valid        in    1                  a slot is in cycle 3
+s3_search       in    1                  the slot is a search
+s3_op           in    MOP_BITS           operation
+s3_family       in    1                  family
+s3_len          in    LEN_BITS           destination length
+s3_addr         in    ADDR_BITS          destination
+s3_nh           in    NH_BITS            result
+s3_evalid       in    1                  entry valid
+s3_acl_key      in    ACL_KEY_BITS       ACL key
+s3_prio         in    16                 priority
+s3_acl_idx      in    ACL_OVF_IDX_BITS   entry (ACL_OVF_WRITE, ACL_OVF_READ)
+s3_sport_hit    in    RANGE_CHECKERS     checker hits
+s3_dport_hit    in    RANGE_CHECKERS     checker hits
+s7_hit          out   1                  a search matched an entry
+s7_prio         out   16                 highest matching priority
+s7_result       out   NH_BITS            its result (lowest entry on a tie)
+s7_exact_hit    out   1                  ACL_KEY found the identity
+s7_free_hit     out   1                  an entry is free
+s7_free_idx     out   ACL_OVF_IDX_BITS   the lowest free entry
+s7_count        out   ACL_OVF_CNT_BITS   valid entries
+s7_rd_*         out   as the entry       ACL_OVF_READ entry
+count           out   ACL_OVF_CNT_BITS   live count for ACL_OVF_COUNT
+=============== ===== ================== ==========================================
+
+wtn_arb:
+
+===================== ===== ================== ====================================
+Signal                Dir   Width              Meaning
+===================== ===== ================== ====================================
+s7_acl_force_miss     in    1                  from wtn_slot_pipe
+s7_acl_bank_hit       in    NUM_BANKS          from wtn_cmp
+s7_acl_bank_prio      in    NUM_BANKS*16       from wtn_cmp
+s7_acl_bank_result    in    NUM_BANKS*NH_BITS  from wtn_cmp
+s7_acl_error          in    1                  from wtn_cmp
+s7_acl_ovf_hit        in    1                  from wtn_acl_ovf
+s7_acl_ovf_prio       in    16                 from wtn_acl_ovf
+s7_acl_ovf_result     in    NH_BITS            from wtn_acl_ovf
+m_result_acl_*        -     see interface      top-level ports
+res_acl_hit           out   1                  the result entering the FIFO has
+                                               acl_hit
+res_acl_err           out   1                  it has acl_error
+===================== ===== ================== ====================================
+
+wtn_cmd gains the outputs below and the input ``del_rd_aoe`` (the ACL overflow
+entry read by wtn_del). ``cmd_loc_space`` widens to 2 bits (bank, overflow,
+ACL overflow), and ACL_INSERT starts wtn_ins while the other ACL opcodes
+start wtn_del. For ACL commands ``cmd_addr``, ``cmd_len`` and ``cmd_nh`` carry
+the destination, its length and the result.
+
+=============== ===== ================== ==========================================
+Signal          Dir   Width              Meaning
+=============== ===== ================== ==========================================
+cmd_acl_key     out   ACL_KEY_BITS       normalized rule fields
+cmd_prio        out   16                 priority (ACL_INSERT, ACL_MODIFY,
+                                         overflow WRITE_SLOT)
+cmd_evalid      out   1                  beat A valid of an overflow WRITE_SLOT
+=============== ===== ================== ==========================================
+
+wtn_ins and wtn_del take ``acl_class_cfg``, ``cmd_acl_key`` and ``cmd_prio``,
+and wtn_del also ``cmd_evalid`` and drives ``del_rd_aoe``. Their request ports
+carry the new MQ fields. wtn_ins_pick gains KIND_ACL and PICK_TABLE with a
+table input. wtn_ins_walk accepts KIND_ACL on its kind input and gives the
+victim's unpacked fields on its move outputs.
+
+wtn_acl_class (combinational):
+
+=============== ===== ================== ==========================================
+Signal          Dir   Width              Meaning
+=============== ===== ================== ==========================================
+acl_class_cfg   in    4*ACC_BITS         from wtn_csr
+bank_owner      in    NUM_BANKS*BO_BITS  from wtn_csr
+family          in    1                  rule family
+dst_len         in    LEN_BITS           destination length
+src_len         in    LEN_BITS           source length
+proto_kind      in    2                  protocol spec kind
+dport_kind      in    2                  destination port spec kind
+sport_kind      in    2                  source port spec kind
+found           out   1                  the rule has a class
+acl_class       out   2                  its ACL class
+bank_mask       out   NUM_BANKS          banks owned by that class
+=============== ===== ================== ==========================================
+
+wtn_csr:
+
+================= ===== ========================== ====================================
+Signal            Dir   Width                      Meaning
+================= ===== ========================== ====================================
+acl_class_cfg     out   4*ACC_BITS                 ACL_CFG and ACL_LEN of every class
+range_cfg         out   2*RANGE_CHECKERS*32        SRC_RANGE, then DST_RANGE
+acl_class_occ     in    4*OCC_BITS                 ACL occupancy (wtn_top)
+acl_ovf_count     in    ACL_OVF_CNT_BITS           live count (wtn_acl_ovf)
+cnt_res_acl_hit   in    1                          ``res_acl_hit`` of wtn_arb
+cnt_res_acl_err   in    1                          ``res_acl_err`` of wtn_arb
+================= ===== ========================== ====================================
+
+Cost
+~~~~
+
+The figures are generic Yosys cells and flops, comparable with the table of
+Where the cells go in the sign-off document. The new logic was sized from the
+sketches above, scaled by instance count, and the carried fields and
+registers by their widths. They are estimates to plan the layout runs with,
+not measurements of the RTL. Mapped to ASAP7 the sketches took 0.67 to 0.88 of
+their generic count.
+
+=============== ============ ========== ============ ========== ============================
+Unit            Full cells   Full flops pnr cells    pnr flops  Basis
+=============== ============ ========== ============ ========== ============================
+wtn_acl_ovf     98,000       13,000     13,000       2,700      2,810 cells an entry,
+                                                                reduction from the picks
+wtn_cmp         +40,000      +1,000     +5,500       +450       2,420 per bank, key copy
+wtn_key         +40,000      +600       +6,300       +150       2,290 per bank (scaled by
+                                                                SET_BITS), 64 comparators
+wtn_arb         +4,500       +1,000     +1,500       +900       picks, 38-bit FIFO entry
+wtn_csr         +4,500       +1,200     +4,500       +1,200     32 checkers, 4 classes
+wtn_ins         +2,500       +400       +2,500       +400       class, pack, unpack, victim
+wtn_cmd         +2,000       +800       +2,000       +800       source beats, overflow beats
+wtn_slot_pipe   +1,600       +1,400     +1,600       +1,400     ACL key in cycles 1 to 5
+wtn_del         +1,500       +400       +1,300       +400       class, patch, table pick
+wtn_top         +1,200       +130       +1,000       +130       request mux, 4 counters
+total           about        about      about        about
+                196,000      20,000     39,000       8,500
+=============== ============ ========== ============ ========== ============================
+
+At full size this is about 150,000 mapped cells on top of the 444,000 of
+make synth, and half of it is the ACL overflow store. In area it is far less,
+because the SRAM macros dominate. The mapped sketches put the new logic at
+about 20,000 um2 against the 857,000 um2 of make synth, 12,000 of them in the
+ACL overflow store. At the pnr size every unit stays below the 40,000 cells at
+which make pnr would need another split (wtn_cmp about 18,000, wtn_key about
+16,500, wtn_acl_ovf about 13,000), and the whole-design synth-pnr grows from
+about 121,000 to about 160,000 cells.
+
+Risks
+~~~~~
+
+======================================= ==============================================
+Risk                                    What we do about it
+======================================= ==============================================
+Area of the ACL overflow store at full  Its depth is fixed by the specification. If
+size (half of the added cells, 364      make synth shows it too large, the read
+flops an entry)                         registers of ACL_OVF_READ can be cut from
+                                        three stages to one, reading the entry in
+                                        cycle 6. Its command waits for the response
+                                        and no other agent writes the store, so no
+                                        write can come in between.
+Cycle 6 of wtn_cmp: the rule compare    The sketch leaves about 1.8 ns. If the
+and the key's fanout to 16 banks        layout of wtn_cmp fails, the search match
+beside the route compare                takes cycles 6 and 7 and the ACL arbitration
+                                        moves one cycle later into the spare cycle
+                                        10, while the identity flag, an equality
+                                        without care masks, stays in cycle 6 for the
+                                        response. The latency stays 12.
+Cycle 3 of wtn_acl_ovf: the key fans    The update write enable comes from the
+out to every entry, and                 identity compare in the same cycle. If it is
+ACL_OVF_UPDATE writes from its compare  tight, wtn_slot_pipe gives wtn_acl_ovf copies
+                                        of the cycle-3 key, one per group of entries.
+Cycle 1 of wtn_key: each material bit   Buffered by the flow. Measured in the first
+drives about 100 XOR inputs             layout of wtn_key at the pnr size.
+Wider request and response buses        MQ_BITS grows by about 210 bits and MR_BITS
+(every agent sees the response)         by about 380. Agents that ignore ACL fields
+                                        tie them to 0 and Yosys trims the rest.
+Set function disagrees with the         The wtn_key unit test checks every bank
+specification in one bit                against the independent vectors of the model
+                                        test before any top-level run.
+Stored-rule corner cases (WRITE_SLOT    Unit tests of wtn_cmp_acl take them from the
+types, lengths past the stored width,   Rule layout rules, one case each.
+unlisted kinds, checker numbers)
+A resident rule whose stored lengths   Moving such a rule can lose it for searches.
+or flags do not fit its class (only     The specification has the insert leave it in
+WRITE_SLOT makes one)                   place, which costs wtn_ins_walk one class check.
+The reduced size has two banks, so an   ACL tests at the reduced size give both banks
+ACL class and a route class cannot      to one ACL class; the route tests keep theirs.
+both have two
+Dense-fill figure depends on the        The figure is measured by the dense-fill test
+quality of the matrices                 on four banks; a seed change only touches the
+                                        constants of wtn_acl_hash.
+======================================= ==============================================
+
+Build and test order
+~~~~~~~~~~~~~~~~~~~~
+
+Each step lands with its tests passing and every earlier test still passing.
+
+==== ================================== ===================================================
+Step Units                              Tests
+==== ================================== ===================================================
+1    wtn_defs.vh, every module          The three parameters, BO_BITS 5 and MOP_BITS 5
+                                        threaded through with no change of function. Every
+                                        existing test, lint and elab at all three sizes.
+2    wtn_csr, wtn_csr_check             Register map against ``sw/wtn_regs.h``; class
+                                        register refusal while enabled; enable check cases
+                                        (ranges, no bank, class 12 to 15, no stored shape);
+                                        acl_density_warn; checker reset value and the
+                                        write-to-visibility cycle.
+3    wtn_acl_hash, wtn_key              Every bank against the model test's set function
+                                        vectors at full and reduced size; masks for each
+                                        flag and minimum; checker hits at lo, hi, lo - 1,
+                                        hi + 1 and lo above hi; route sets unchanged.
+4    wtn_acl_pack, wtn_acl_unpack,      Pack then unpack gives the fields back for every
+     wtn_cmp_acl, wtn_cmp               shape; random rules and searches against the
+                                        model's match function; identity against equal
+                                        and nearly equal rules; the WRITE_SLOT corner
+                                        cases; single and double flips in each way
+                                        (acl_error, rule ignored); route compare of an
+                                        ACL bank stays off.
+5    wtn_acl_ovf                        Write, read, update of duplicates, flush by
+                                        table, clear; search and identity against a scan
+                                        of the model; a write in the cycle after a search
+                                        (cycle-4 read); the live count.
+6    wtn_arb, wtn_slot_pipe, wtn_top    Top-level searches with rules loaded by WRITE_SLOT
+                                        at the sets the model computes (no ACL command
+                                        yet): latency 12 for both results, ties, forced
+                                        miss while disabled, acl_error split from error,
+                                        backpressure, a checker rewritten under
+                                        saturating searches with every result
+                                        checked against the old or the new range.
+7    wtn_cmd                            Parse of every ACL layout, each malformed case,
+                                        the normalization, overflow-space beats.
+8    wtn_acl_class, wtn_del             Class choice against the model for random
+                                        classes; ACL_DELETE and ACL_MODIFY in a bank, in
+                                        the overflow store and in both; FLUSH_ACL of one
+                                        table in both families with searches throughout;
+                                        FLUSH_VRF leaves ACL banks alone; ACL overflow
+                                        slot access.
+9    wtn_ins without moves              EXISTS, placement, spill, FULL, a rule with no
+                                        class; ACL churn test for correctness.
+10   wtn_ins_walk with KIND_ACL         Searches of every moved rule throughout a move
+                                        search; dense fill of a four-bank class (85%);
+                                        two banks showing the warn bit; the edge-ACL
+                                        shapes of the example layout in many tables;
+                                        ACL churn at 75% (at most 20 maintenance
+                                        cycles an operation); a flip in a victim;
+                                        repair of an ACL slot within 4,096 cycles.
+11   all                                Formal properties at the reduced size (a rule is
+                                        found throughout its displacement, the highest
+                                        priority wins, ACL commands finish within their
+                                        bound, no slot leaks); coverage; the ACL units'
+                                        share of the mutants; make synth and the changed
+                                        units' layouts.
+==== ================================== ===================================================
+
+Steps 2 to 5 need no other ACL unit and can go ahead side by side. Step 6 is
+the first point where the top level sees ACL results, and steps 7 to 10 only
+add ways of writing rules that step 6 already searches.
