@@ -117,9 +117,9 @@ regress:
 	@$(MAKE) --no-print-directory test TESTS_ONLY="$(REGRESS_ORDER)"
 
 # Figures too long for CI: the 20,000-operation churn and the exact dense
-# fills, one insert at a time. The churn runs about an hour on a quiet
-# machine, so its limit is two.
-CHURN_TIMEOUT ?= 7200
+# fills, one insert at a time. The churn takes about 13 minutes, and
+# CHURN_TIMEOUT gives it room on a loaded machine.
+CHURN_TIMEOUT ?= 3600
 churn:
 	@$(MAKE) --no-print-directory test TESTS_ONLY=top_churn_long RUN_TIMEOUT=$(CHURN_TIMEOUT)
 

@@ -88,7 +88,7 @@ change (see the known issues).
 | `make formal` | the SymbiYosys proofs of CI under `dv/formal`; an undecided or timed-out proof fails; ends with `N passed, N failed` |
 | `make formal-long` | the longer proofs and cover runs under `dv/formal/*/long` (outside CI) |
 | `make mutants` | applies mutant rows of `mutants/table.tsv` to a copy of `rtl/` and runs each row's test (the rows are deliberate test bugs, never applied to the product); CI runs the rows of `mutants/ci_rows.txt`, `MUTANT_IDS=all` runs every row |
-| `make churn` | the churn of the requirements in full, 20,000 operations at full size (outside CI); `CHURN_TIMEOUT` sets its run limit, two hours by default |
+| `make churn` | the churn of the requirements in full, 20,000 operations at full size (outside CI); `CHURN_TIMEOUT` sets its run limit, an hour by default |
 | `make fill` | the four full-size dense fills one insert at a time, for the exact occupancy of the first FULL (outside CI) |
 | `make flood` | the scrub pass at the reset rate under the full-size memory-error flood, about two million cycles (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, about 85 minutes and 5 GB (outside CI); `SYNTH_UNITS="wtn_cmp ..."` times units alone |
