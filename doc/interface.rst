@@ -1192,8 +1192,9 @@ moves it. Nor does it move a rule whose own fields give it a class other than
 the bank's owner (again only WRITE_SLOT can store one).
 
 Searches compare a stored rule as it stands, so a rule written by WRITE_SLOT
-is matched as follows. The 8-bit table field is compared with the search's
-table id, and each prefix on its first min(length, stored width) bits, the
+is matched as follows. The family that its type gives must equal the
+search's family, the 8-bit table field is compared with the search's table
+id, and each prefix on its first min(length, stored width) bits, the
 side that type 3 or 4 leaves out matching every address. A kind code not
 listed for its spec, or a range spec whose checker number is RANGE_CHECKERS or
 more, matches nothing. The class's ranges and flags are not checked. ACL

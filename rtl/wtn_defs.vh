@@ -272,3 +272,122 @@ localparam NUM_COUNTERS    = CNT_MAINT_CMD + 7;
 localparam LOC_INDEX_BITS = (SET_BITS > OVF_IDX_BITS) ? SET_BITS : OVF_IDX_BITS;
 localparam COUNTER_BITS   = 32;
 localparam OCC_BITS       = 32;
+
+// ACL classification (version 1.1)
+localparam NUM_ACL_CLASSES  = 4;
+localparam ACL_OWNER_BASE   = 8;
+localparam OWNER_CLASS_BITS = 4;
+localparam ACL_MIN_BANKS    = 4;
+localparam ACL_TABLE_FIELD  = 8;
+localparam ACL_PROTO_BITS   = 8;
+localparam ACL_PORT_BITS    = 16;
+localparam ACL_KIND_BITS    = 2;
+localparam PRIORITY_BITS    = 16;
+
+// ACL command opcodes
+localparam [3:0] OP_ACL_INS   = 4'd7;
+localparam [3:0] OP_ACL_DEL   = 4'd8;
+localparam [3:0] OP_ACL_MOD   = 4'd9;
+localparam [3:0] OP_ACL_FLUSH = 4'd10;
+
+// Protocol and port spec kinds
+localparam [1:0] SPEC_ANY   = 2'd0;
+localparam [1:0] SPEC_EXACT = 2'd1;
+localparam [1:0] SPEC_RANGE = 2'd2;
+
+// Rule shapes, as slot types of every way of a rule in an ACL bank
+localparam [2:0] TYPE_ACL_V4       = 3'd1;
+localparam [2:0] TYPE_ACL_V6_SHORT = 3'd2;
+localparam [2:0] TYPE_ACL_V6_DST   = 3'd3;
+localparam [2:0] TYPE_ACL_V6_SRC   = 3'd4;
+
+// Rule payload of a whole set, {way0..wayN [59:0]}; each offset counts the
+// field's first bit from the most significant payload bit
+localparam ACL_RULE_BITS     = WAYS * SLOT_PAYLOAD_BITS;
+localparam ACLR_TABLE_OFF    = 0;
+localparam ACLR_DLEN_OFF     = ACLR_TABLE_OFF + ACL_TABLE_FIELD;
+localparam ACLR_SLEN_OFF     = ACLR_DLEN_OFF + LEN_BITS;
+localparam ACLR_PROTO_OFF    = ACLR_SLEN_OFF + LEN_BITS;
+localparam ACLR_PKIND_OFF    = ACLR_PROTO_OFF + ACL_PROTO_BITS;
+localparam ACLR_DKIND_OFF    = ACLR_PKIND_OFF + ACL_KIND_BITS;
+localparam ACLR_SKIND_OFF    = ACLR_DKIND_OFF + ACL_KIND_BITS;
+localparam ACLR_DPORT_OFF    = ACLR_SKIND_OFF + ACL_KIND_BITS;
+localparam ACLR_SPORT_OFF    = ACLR_DPORT_OFF + ACL_PORT_BITS;
+localparam ACLR_PRIO_OFF     = ACLR_SPORT_OFF + ACL_PORT_BITS;
+localparam ACLR_RESULT_OFF   = ACLR_PRIO_OFF + PRIORITY_BITS;
+localparam ACLR_PREFIX_OFF   = ACLR_RESULT_OFF + NH_BITS;
+localparam ACL_V4_USED_BITS  = ACLR_PREFIX_OFF + 2 * V4_BITS;
+localparam ACL_V6S_USED_BITS = ACLR_PREFIX_OFF + 2 * V6_HALF;
+localparam ACL_V6L_USED_BITS = ACLR_PREFIX_OFF + V6_BITS;
+
+// Set function material word, field LSBs from bit 0; the table id sits on top
+localparam ACLM_SPORT_LSB = 0;
+localparam ACLM_DPORT_LSB = ACLM_SPORT_LSB + ACL_PORT_BITS;
+localparam ACLM_PROTO_LSB = ACLM_DPORT_LSB + ACL_PORT_BITS;
+localparam ACLM_SRC_LSB   = ACLM_PROTO_LSB + ACL_PROTO_BITS;
+localparam ACLM_DST_LSB   = ACLM_SRC_LSB + V6_BITS;
+localparam ACLM_TABLE_LSB = ACLM_DST_LSB + V6_BITS;
+
+// Set function matrix seeds: bit k of row j of bank b's matrix is bit 0 of
+// mix32(ACL_MIX_BASE + ACL_MIX_BANK_STEP * b + ACL_MIX_ROW_STEP * j + k)
+localparam [31:0] ACL_MIX_BASE      = 32'h6200_0000;
+localparam        ACL_MIX_BANK_STEP = 65536;
+localparam        ACL_MIX_ROW_STEP  = 1024;
+
+// ACL command beats: table id in the header's VRF field, then the rule and
+// data beats
+localparam HDR_TABLE_LSB    = HDR_VRF_LSB;
+localparam HDR_TABLE_FIELD  = HDR_VRF_FIELD;
+localparam ARULE_DLEN_LSB   = 56;
+localparam ARULE_SLEN_LSB   = 48;
+localparam ARULE_PROTO_LSB  = 40;
+localparam ARULE_PKIND_LSB  = 36;
+localparam ARULE_DKIND_LSB  = 34;
+localparam ARULE_SKIND_LSB  = 32;
+localparam ARULE_DPORT_LSB  = 16;
+localparam ARULE_SPORT_LSB  = 0;
+localparam ADATA_PRIO_LSB   = 48;
+localparam ADATA_RESULT_LSB = 0;
+
+// ACL overflow entry (read-slot, write-slot): beat A, destination beats,
+// source beats, rule beat, data beat
+localparam AOE_VALID_BIT       = 63;
+localparam AOE_FAMILY_BIT      = 62;
+localparam AOE_TABLE_LSB       = 32;
+localparam ACL_OVF_ENTRY_BEATS = 7;
+
+// Location beat: space field [63:62], bit 62 used only with bit 63 set
+localparam LOC_ACL_BIT         = 62;
+localparam [1:0] SPACE_ACL_OVF = 2'b11;
+
+// ACL registers
+localparam [11:0] REG_ACL_OVF_COUNT  = 12'h04C;
+localparam [11:0] REG_PARAM2         = 12'h050;
+localparam [11:0] REG_ACL_CLASS_BASE = 12'h180;
+localparam        REG_ACL_CFG_OFF    = 0;
+localparam        REG_ACL_OCC_OFF    = 4;
+localparam        REG_ACL_LEN_OFF    = 8;
+localparam [11:0] REG_SRC_RANGE_BASE = 12'h400;
+localparam [11:0] REG_DST_RANGE_BASE = 12'h480;
+localparam [31:0] RANGE_RESET        = 32'h0000_FFFF;
+localparam [15:0] VERSION_MINOR_ACL  = 16'd1;
+
+// ACL register fields
+localparam ACFG_FAMILY_BIT     = 0;
+localparam ACFG_PROTO_BIT      = 1;
+localparam ACFG_DPORT_BIT      = 2;
+localparam ACFG_SPORT_BIT      = 3;
+localparam ACFG_ENABLED_BIT    = 31;
+localparam ALEN_DMIN_LSB       = 0;
+localparam ALEN_DMAX_LSB       = 8;
+localparam ALEN_SMIN_LSB       = 16;
+localparam ALEN_SMAX_LSB       = 24;
+localparam STATUS_ACL_WARN_LSB = 16;
+localparam PARAM2_ID_BITS_LSB  = 0;
+localparam PARAM2_CHECKERS_LSB = 8;
+localparam PARAM2_OVF_LSB      = 16;
+
+// ACL counters, after the route counters
+localparam CNT_ACL_HITS        = NUM_COUNTERS;
+localparam CNT_ACL_ERR_RESULTS = NUM_COUNTERS + 1;
+localparam NUM_COUNTERS_ACL    = NUM_COUNTERS + 2;
