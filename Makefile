@@ -176,7 +176,7 @@ mutants:
 	@PYTHONCOERCECLOCALE=0 python3 scripts/mutants.py
 
 # ASAP7 synthesis and timing, outside CI: the whole design at full size (about
-# 85 minutes and 5 GB), the generic cell count of every unit, and the make pnr
+# half an hour and 5 GB), the generic cell count of every unit, and the make pnr
 # size whole. SYNTH_UNITS="wtn_cmp ..." times units alone at full size.
 synth:
 	@scripts/synth.sh $(SYNTH_UNITS)

@@ -16,16 +16,19 @@ pnr      NUM_BANKS 2, SET_BITS 9, VRF_BITS 9, OVF_DEPTH 16       ``make pnr``, u
 ======== ======================================================= ===============================================
 
 At full size the whole design is synthesized and timed before placement by
-``make synth``. It maps to 443,966 cells and 857,067.8 um2, with 544 fakeram7
-macros, in 85 minutes at a peak of 4.95 GB, and its worst setup slack at WC is
-+917.1 ps with no failing path. The worst path runs from the write row of
-``wtn_slot_pipe`` to the write data of every bank's RAM, whose fanout of 16
-banks gives the flop a 2.2 ns clock-to-output delay before buffering. Among
-paths into flops the worst are ``wtn_slot_pipe`` to ``wtn_arb`` (+1,188.8 ps),
-inside ``wtn_ecc`` (+1,483.7 ps), ``wtn_cmp`` to ``wtn_ins`` (+1,526.7 ps), and
-``wtn_slot_pipe`` to the class occupancy registers of ``wtn_top`` itself
-(+1,835.2 ps). ``syn/sta.tcl`` reports these paths into flops apart from the
-RAM write data, whose endpoints fill the plain report.
+``make synth``. On the present RTL it maps to 469,853 cells and 860,610.2 um2,
+with 544 fakeram7 macros, in 26 minutes at a peak of 5.1 GB, and its worst
+setup slack at WC is +917.1 ps with no failing path. The worst path runs from
+the write row of ``wtn_slot_pipe`` to the write data of every bank's RAM,
+whose fanout of 16 banks gives the flop a 2.2 ns clock-to-output delay before
+buffering. Among paths into flops the worst are ``wtn_slot_pipe`` to
+``wtn_arb`` (+1,123.1 ps), inside ``wtn_ecc`` (+1,223.4 ps) and ``wtn_cmp`` to
+``wtn_ins`` (+1,372.3 ps). These three groups hold all of the 200 worst paths
+into flops that ``syn/sta.tcl`` reports apart from the RAM write data, whose
+endpoints fill the plain report. The run before the last three changes of the
+RTL mapped to 443,966 cells with the same worst slack. The stuck-slot rule has
+since added its lists to every repair queue of ``wtn_ecc`` and the syndrome
+registers to ``wtn_cmp``.
 
 The pnr size synthesizes whole to 120,709 cells (``make synth-pnr``), well
 past the 40,000 cells at which the flow takes a block at reduced sizes or unit

@@ -11,10 +11,12 @@ single pipeline cycles, at most one in 16 while searches saturate the port.
 
 The RTL, its testbench and its documents carry version 1.0 (register VERSION
 reads 1.0), but the release is not signed off. Every one of the twelve units
-is routed on the present RTL with every criterion of `make pnr` met, and the
-gate-level check passes on its netlist, while the full-size synthesis and
-most of the long release runs have not yet been run again after the last RTL
-change (see the known issues).
+is routed on the present RTL with every criterion of `make pnr` met, the
+gate-level check passes on its netlist, and every long release run has been
+run again on it, but the units were laid out in two rounds and no single run
+of `make pnr` has reported all twelve (see the known issues). The interface
+specification also describes ACL classification for version 1.1, which this
+RTL does not have yet.
 
 ```
  s_search ──► wtn_sched ──► wtn_key ──► wtn_bank x16 ──► wtn_cmp ──► wtn_arb ──► FIFO ──► m_result
@@ -91,7 +93,7 @@ change (see the known issues).
 | `make churn` | the churn of the requirements in full, 20,000 operations at full size (outside CI); `CHURN_TIMEOUT` sets its run limit, an hour by default |
 | `make fill` | the four full-size dense fills one insert at a time, for the exact occupancy of the first FULL (outside CI) |
 | `make flood` | the scrub pass at the reset rate under the full-size memory-error flood, about two million cycles (outside CI) |
-| `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, about 85 minutes and 5 GB (outside CI); `SYNTH_UNITS="wtn_cmp ..."` times units alone |
+| `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, about half an hour and 5 GB on a quiet machine (outside CI); `SYNTH_UNITS="wtn_cmp ..."` times units alone |
 | `make synth-units`, `make synth-units-pnr` | generic Yosys cell count of every unit at the full and the pnr size |
 | `make synth-pnr` | ASAP7 synthesis and timing of the whole design at the make pnr size |
 | `make pnr` | the OpenROAD flow on every unit at the pnr size, `PNR_JOBS` units side by side, and `scripts/pnr_report.py` on all twelve (outside CI) |
@@ -138,16 +140,13 @@ register header. Every build product goes under `build/` (or `BUILD_DIR`).
 
 Every figure below was measured on seed 1 by the make target and test named
 in the last column. Every test of `make regress`, on seeds 1, 2 and 3, the
-proofs of `make formal` and slot_leak_resident, `make fill`, `make flood`
-and the mutant rows of the changed units ran on the present RTL and passed,
-and the figures of `make test`, `make regress`, `make fill` and `make flood`
-below are from those runs (the four fills gave the same figures as before).
-`make churn`, the other mutant rows and the proofs of
-`make formal-long` other than slot_leak_resident ran on the RTL before its
-last two changes: the stuck-slot rule in wtn_ecc (with the syndromes it takes
-from wtn_cmp and wtn_arb and the new register fields) and, before it, the
-refusal of DEF_ADDR and DEF_DATA writes while a default-table access is busy.
-They have not been run again since.
+proofs of `make formal` and slot_leak_resident, `make fill`, `make flood`,
+`make churn` and every mutant row (`make mutants MUTANT_IDS=all`) ran on the
+present RTL and passed, and the figures of `make test`, `make regress`,
+`make fill`, `make flood` and `make churn` below are from those runs (the
+fills and the churn gave the same figures as before).
+So did the six proofs of `make formal-long` besides slot_leak_resident
+(536 CPU seconds in all), and `make synth` at full size.
 
 | Figure | Requirement | Measured | Target, test |
 | --- | --- | --- | --- |
@@ -178,25 +177,27 @@ They have not been run again since.
 | Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes. The IPv4 and IPv6 /0 defaults of one VRF are inserted, the IPv4 one again (EXISTS) and then deleted and the IPv6 one modified, and an IPv6 default is written and read back through the default-table window, with every search checked against the model. FLUSH_VRF of a VRF holding IPv4, IPv6 and /0 routes completes under searches, and its searches then miss. READ_SLOT of a bank slot matches the backdoor, and of every overflow entry the model. CLASS_OCC of every class equals a backdoor count of valid slots after loading, after the counter checks, after re-enables and after a layout change | `make test`, top_corner, top_mgmt |
 | RTL line and branch coverage | at least 90% each | 99.6% of lines (2,568 of 2,579) and 99.4% of branches (946 of 952), merged over the 52 runs of `make test` at both configurations, 9 exclusions with their reasons in `dv/coverage/exclusions.txt` (report taken again on the CI run's data after the exclusion of the ECC state case's default arm was moved back to its line) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
-| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 64 older rows ran in 71.3 CPU minutes with the baselines and 76 minutes of wall time on the RTL before the stuck-slot rule; the 34 rows of the units that the rule changed, the units next to them and the tests that changed with it, the two new rows of wtn_ecc_stuck among them, ran again on the present lines in 73.0 CPU minutes and 24 minutes of wall time (32 caught, m17 equivalent, m18 waived), two rows at a time on a loaded 8-core machine | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
+| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 66 rows ran on the present RTL in 49.2 CPU minutes with the baselines and 21 minutes of wall time, two rows at a time on an 8-core machine beside a layout and the full-size synthesis | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
 | Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
 | CI time | aims at half an hour | 8.7 minutes of wall time and 48.4 CPU minutes, within our own limit of 100 CPU minutes, which keeps a 2-core machine within CI's limit (lint 1.2, elab 0.5, test 35.6, coverage 0.0, mutants 6.7 for 31 rows and formal 4.4 CPU minutes, as `.ci/run` prints them; user and system time of the whole run 48.4 minutes) on a clean clone with an empty HOME and an empty compiler cache, on an 8-core machine with another test run starting beside it in its last three minutes; 57 passed, 0 failed. Not measured again on two cores: the earlier tree's run of 56.0 CPU minutes took 31.1 minutes held to two cores (`taskset`) | `.ci/run` |
 
 Synthesis of the whole design at full size (`make synth`, ASAP7, slow corner
 WC, 320 MHz, before placement, input and output delays of 625 ps maximum and
-50 ps minimum on every port), run on the RTL before its last three changes
-(see the known issues): 443,966 cells and 857,067.8 um2, of which the
-544 fakeram7 macros are most, worst setup slack +917.1 ps and no failing path.
-The run took 85 minutes at a peak of 4.95 GB. The worst paths, all crossing
-units:
+50 ps minimum on every port), run on the present RTL: 469,853 cells and
+860,610.2 um2, of which the 544 fakeram7 macros are most, worst setup slack
++917.1 ps and no failing path. The run took 26 minutes at a peak of 5.1 GB
+beside one layout. The worst paths, all crossing units:
 
 | Path | Slack (ps) |
 | --- | --- |
 | `wtn_slot_pipe` write row to the RAM write data of every bank | +917.1 |
-| `wtn_slot_pipe` search VRF to `wtn_arb`, flop to flop | +1,188.8 |
-| `wtn_ecc` poison list to its lost-fault count | +1,483.7 |
-| `wtn_cmp` error report to the walk's row register in `wtn_ins` | +1,526.7 |
-| `wtn_slot_pipe` occupancy delta to `wtn_top`'s class occupancy registers (the glue of `wtn_top`) | +1,835.2 |
+| `wtn_slot_pipe` search VRF to `wtn_arb`, flop to flop | +1,123.1 |
+| `wtn_ecc` poison list to its lost-fault count | +1,223.4 |
+| `wtn_cmp` error report to the walk's row register in `wtn_ins` | +1,372.3 |
+
+These three groups hold all of the 200 worst paths into flops, the last at
++1,398.3 ps, so every other path, the glue of `wtn_top` among them, has more
+slack.
 
 No path fails, so no RTL change was needed for timing, and the only exception
 is the reset input, which has no buffer tree before placement. On the present
