@@ -580,6 +580,15 @@ minutes of wall time on the 8-core machine at a load average of 4 to 9 from
 other work. The longest row was m03 (381 CPU seconds, 216 s of wall time), and
 the two ``ecc_stuck`` rows took 81 and 80 CPU seconds.
 
+After that, every row from m01 to m66 was run again on the lines of the
+present RTL with ``make mutants MUTANT_IDS=all`` and ``MUTANT_JOBS=2``. Every
+test first passed on the unchanged design, and the 66 rows gave 61 caught, 3
+proved equivalent (m17, m54, m55) and 2 waived (m09, m18), with no error and
+no time-out, the outcomes of the table above. The runner counted 49.2 CPU
+minutes with the baselines, and the run took 21 minutes of wall time on the
+8-core machine beside a layout and the full-size synthesis, at a load average
+of 6 to 9. The compiler cache held most of the test builds.
+
 Two rows of the second draw first named a test that cannot see them. The
 four-way compare of m38 is only built with four ways, so m38 names
 ``cmp_full``. m61 makes idle slots answer as maintenance responses.
@@ -836,3 +845,644 @@ top_flood_scrub and top_hard_churn. Each adds ``+verilator+seed+N`` after
 the test's own arguments, and Verilator takes the last seed it is given, so
 the runs share the builds of seed 1. A failure seen on one of these seeds is
 repeated with ``TESTS_ONLY=<test>_seedN``.
+
+
+ACL classification
+------------------
+
+This section plans the tests of version 1.1's ACL classification, which the
+RTL of version 1.0 does not have yet.
+
+The plan follows the section ACL classification of the interface
+specification. Only the reference model and its own test exist so far. The
+harness changes and every test below are still to be written, and none of them
+has been run.
+
+ACL reference model
+~~~~~~~~~~~~~~~~~~~
+
+The ACL model (``wtn_acl_model`` in ``dv/tb/wtn_acl_model.sv``) is written
+from the specification alone, as the route model is. It holds the committed
+rules by identity, each with its priority and result, and lists the identities
+of every family and table. An identity is kept as ACL_INSERT stores it, with
+prefix bits past each length and the value of every spec of kind any set to 0,
+so two commands name one rule exactly when their identities are equal. The
+model also holds both pools of range checkers (reset value 0x0000FFFF), the
+ACL class plan, and the set matrices A_b computed with mix32 as the
+specification gives them. The matrices only name the sets that a rule or a
+search reads, for the backdoor and for the error flag. A result never depends
+on placement. The model scans the rules of the search's family and table and
+takes the largest priority among those that match.
+
+Its own test (``acl_model`` and ``acl_model_reduced`` in
+``dv/unit/acl_model``) works hand-made cases of the matching, status and class
+rules and checks the set function against vectors made by an independent
+Python implementation, the worked example of the specification among them
+(sets 0xD6C and 0x9E0, and 0x9CB for a class that fixes only the table).
+
+A result is checked against a set of acceptable ACL answers. An answer is a
+hit with its result and priority, or the miss, with acl_hit, acl_result and
+acl_priority all 0. The set is built like the route answers:
+
+* When several matching rules share the largest priority, each of them gives
+  an answer. The result must then carry that priority and the result of one of
+  the tied rules.
+* The set is taken over every prefix of the commands whose header beat was
+  taken and whose completion header was not, once with their ACL_INSERTs
+  applied and once without, because an ACL_INSERT may still complete FULL. A
+  command in flight is thus seen complete or not started, and a FLUSH_ACL in
+  flight leaves the whole table or none of it.
+* While a range checker write is open, a search may see either register. The
+  harness's write task announces the new value four cycles before it raises
+  ``s_axil_awvalid``, and every search accepted from then until the response
+  gets two sets, one built with the old register and one with the new, each
+  over the commands in flight. With B the first cycle of the response, a
+  search accepted in B - 4 or earlier must be in the old set, one accepted in
+  B or later in the new set, and one in between in either. A result that
+  arrives before B is known belongs to a search accepted at least 12 cycles
+  before B, so it must be in the old set.
+* While the engine changes its enable the miss is added, and a search accepted
+  while disabled must return the miss with acl_error 0.
+
+A range put together from the lo and hi of two writes is in neither set when
+the test's ports lie between the old and the new range, so such a mix fails
+the check.
+
+Command outcomes are decided when the completion header is taken, in order,
+from the committed state. EXISTS, NOT_FOUND, BAD_COMMAND and DISABLED are
+exact. FULL depends on placement, so the model bounds it as the route model
+does. A rule with no class (no stored shape, or no enabled class of its family
+takes it) is certainly in the ACL overflow store. A class rule is there only
+if its insert found no room, and it certainly had room when one of its
+candidate sets was named by no committed class rule. A rule with no class must
+complete FULL when the certain entries fill the store. Any rule may complete
+FULL only when the certain and the possible entries together reach
+ACL_OVF_DEPTH, and a class rule only when none of its candidate sets is
+certainly free as well. Otherwise OK is required, and between the two bounds
+both are accepted. The model does not refuse FULL below the density figure,
+which the fill tests check themselves.
+
+The route model and its checks stay as they are. The harness keeps one list of
+commands in flight in arrival order and applies each completion through the
+model of its opcode. The route answer and the ACL answer of a search are
+checked as a pair taken from the same prefix of that list, so a result cannot
+show an ACL command as done while a route command ahead of it is not started.
+The error flag must stay 0 for a fault in an ACL bank, and acl_error must stay
+0 for a fault in a route bank, the overflow store or the default table. The
+route model's bank lists hold route banks only, so none of its error or
+stuck-slot expectations names an ACL bank. Every present top-level test also
+runs on the widened harness, with no ACL class enabled, and each of its
+results must then be the ACL miss with acl_error 0.
+
+Harness changes
+~~~~~~~~~~~~~~~
+
+The ACL tests share the harness and the builds of the other top-level tests.
+``dv/tb/wtn_acl_model.sv`` joins the harness sources, and each test is a
+module in ``dv/tests/top_acl*/``, instantiated in ``tb_top_tests`` and started
+by its plusarg.
+
+===================== ========================================================
+Part                  Change
+===================== ========================================================
+search driver         drives ``s_search_src_addr``, ``s_search_proto``,
+                      ``s_search_sport``, ``s_search_dport``,
+                      ``s_search_l4_valid`` and ``s_search_acl_id``. A search
+                      aims at a committed rule (both addresses inside its
+                      prefixes, protocol and ports that meet its specs,
+                      l4_valid 1 when a port spec needs it and random
+                      otherwise), at a route (ACL fields of a random table) or
+                      at nothing. The low bits of an IPv4 source are random,
+                      as they are for the destination. Directed searches give
+                      every field
+monitor               records the new fields with each search, checks the ACL
+                      fields with the route fields as one pair, records B of
+                      every checker write, and counts ACL result kinds, ties
+                      and flagged results for the final summary
+command builders      ``acl_cmd`` for ACL_INSERT, ACL_DELETE and ACL_MODIFY
+                      (header with the table id in bits 47 to 32, destination,
+                      source, rule and data beats), ``flush_acl_cmd``, and
+                      READ_SLOT and WRITE_SLOT of an ACL overflow entry
+                      (location bits 63 and 62, beats A to G), each with
+                      malformed variants for every case of the specification.
+                      The completion check expects 8 beats for a successful
+                      READ_SLOT of an ACL overflow entry
+registers             ``acl_configure`` writes ACL_CFG and ACL_LEN of the four
+                      ACL classes and BANK_OWNER with the four-bit class (8 +
+                      a) from the model's plan, beside ``configure``, before
+                      the enable. ``write_checker`` writes SRC_RANGE n or
+                      DST_RANGE n with the announcement above and updates the
+                      model at B. Readers for STATUS[19:16], ACL_OCC,
+                      ACL_OVF_COUNT, PARAM2 and COUNTER 16 and 17
+ACL bank backdoor     decodes a set of an ACL bank into a rule by the Rule
+                      layout table of the specification, encodes a rule for
+                      the READ_SLOT and WRITE_SLOT checks, finds a rule in its
+                      candidate sets and counts the valid slots of each ACL
+                      class. It keeps its own field offsets, taken from that
+                      table, so that a slip in the shared offsets of
+                      ``wtn_defs.vh`` shows as a mismatch. Flips and stuck
+                      bits use the present backdoor, with rows named bank x
+                      SETS + set
+ACL overflow backdoor reads every entry through one hierarchical path (a
+                      define beside ``WTN_BANK_MEM``, set once ``wtn_acl_ovf``
+                      exists) to count valid entries against ACL_OVF_COUNT and
+                      to find a rule. It never writes, because the store has
+                      no check bits to test
+error expectations    a flip in an ACL way names its set. acl_error must be
+                      set on every search whose set in that bank, computed by
+                      the model from the search's own fields, is the flipped
+                      set, until the backdoor shows the set repaired, and must
+                      be 0 on a search that reads no faulty ACL set
+===================== ========================================================
+
+top_acl
+~~~~~~~
+
+``top_acl`` is the random top-level test of the feature, the ACL side of
+``top_lookup``. At full size it writes the example layout of the specification
+(two route classes, and ACL classes 0 to 3 on banks 4 to 15) and checks that
+the enable passes with the density_warn bits that the specification names,
+those of ACL classes 1 and 3 in STATUS[19:16] and of route class 4 in
+STATUS[15:8]. Under light search load it then loads 200 IPv4 routes of /20 to
+/32 (mostly /24) and 50 IPv6 routes of /32 to /64 in four VRFs with defaults
+in two, a few IPv4 routes shorter than /16 for the overflow store, and about
+20 rules in each of 32 tables, of the shapes below.
+
+==================== ============================================ ============
+Held by              Shape                                        Per table
+==================== ============================================ ============
+ACL class 0          permit tcp any host A eq 22                  4
+ACL class 0          permit tcp any P/24 range n (destination     2
+                     pool)
+ACL class 0          other IPv4 rules with destination /24 to     3
+                     /32, random sources and specs
+ACL class 1          deny ip P/8 any                              2
+ACL class 2          permit udp any any eq 53, permit icmp any    3
+                     any, permit tcp any any range n
+ACL class 3, type 2  IPv6 rules with both prefixes at /64 or      4
+                     shorter and the destination at /32 or longer
+ACL class 3, type 3  permit tcp any host H eq 22 (IPv6,           2
+                     destination /128, source any)
+ACL overflow store   IPv6 rule with a source host and destination one in every
+                     any                                          fourth table
+==================== ============================================ ============
+
+The draw keeps every class rule within the sharing limit of its class (at most
+four class-0 rules of a table per destination /24, two class-1 rules per
+source /8, one protocol line per protocol, two IPv6 rules of a table per
+destination /32), so only the rules with no class go to the ACL overflow
+store, and the draw holds them at 16 or fewer. Priorities are distinct within
+a table and ordered so that rules overlap (host lines above /8 lines above
+protocol lines), except in every fourth table, where two overlapping rules
+share the top priority. Before the load, checkers 0 to 3 of both pools get
+ranges such as 1024 to 2047 and 6000 to 6010, and the range rules name them.
+
+Then searches saturate the port while 300 operations run: ACL_INSERT,
+ACL_DELETE and ACL_MODIFY of rules of every shape, route inserts, deletes and
+modifies, a FLUSH_ACL of one table followed by its reload, and two checker
+rewrites. In the second half ``m_result_ready`` and ``m_cpl_tready`` drop at
+random and ``s_cmd`` has gaps. Searches aim at rules 60% of the time, at
+routes 20% and at nothing otherwise. A phase of 100 commands sent one at a
+time with ``m_cpl_tready`` high follows, and the run ends with 5,000 cycles of
+mostly misses. That is about 1,000 commands to load and about 50,000 searches
+in all.
+
+The test checks:
+
+* every route and ACL result against the models as above, with its tag and in
+  order;
+* the latency of 12 cycles on every result that was not held up;
+* at least 15 accepted searches in every 16-cycle window of the saturated
+  phase, over at least 1,000 windows;
+* that no ACL_INSERT completes FULL (DR11), and that ACL_OVF_COUNT stays
+  between the model's certain entries and its certain and possible entries
+  together;
+* in the one-at-a-time phase, each ACL command within its time bound of
+  Bounds, and at most 19 maintenance cycles per ACL_INSERT by COUNTER
+  MAINT_CMD;
+* at the end, ACL_OCC of every ACL class against a backdoor count of its valid
+  slots, every committed rule found exactly once (in one of its candidate sets
+  or in the ACL overflow store), and COUNTER ACL_HITS and ACL_ERR_RESULTS
+  against the harness's own counts.
+
+``top_acl_reduced`` runs the same steps at the reduced size, where the example
+layout does not fit in two banks. It takes three layouts in turn, each written
+after a layout change that must clear the ACL banks and the ACL overflow store
+and zero ACL_OCC and ACL_OVF_COUNT. The first gives bank 0 to an IPv4 route
+class and bank 1 to an IPv4 ACL class fixing the table and the destination /4.
+The second gives both banks to one IPv4 ACL class fixing the table and the
+protocol, so that inserts move rules between the banks, and the routes live in
+the overflow store and the defaults. The third gives bank 0 to an IPv6 route
+class and bank 1 to an IPv6 ACL class that holds types 2 and 3. Each layout
+takes 500 operations over the four tables and both checkers of each pool,
+about 120,000 searches in all. The ACL overflow store of four entries fills
+within a few dozen inserts, so spills, failed move searches and FULL are
+common here, and every status is held to the model's bounds. The no-FULL check
+of DR11 applies to the full size only.
+
+Directed ACL cases
+~~~~~~~~~~~~~~~~~~
+
+The directed cases are grouped into five tests, each run at full size and at
+the reduced size: ``top_acl_corner``, ``top_acl_range``, ``top_acl_ecc``,
+``top_acl_reset`` and ``top_acl_mgmt``, with their ``_reduced`` runs. At the
+reduced size a case uses checker 1 for checker 3 and the four tables for 256.
+Each case writes the layout it needs, and every search is checked against the
+models as in ``top_acl``.
+
+================ ============== ============================================== ==============================================
+Case             Test           Stimulus                                       Checked
+================ ============== ============================================== ==============================================
+L4-valid 0       top_acl_corner Rules on the same addresses and protocol with  With l4_valid 0 only rules whose port specs
+                                each port spec kind on each port, the higher   are both any match, so the result is the best
+                                priorities on the port specs, a tcp rule with  of those, and with l4_valid 1 the best of all.
+                                no ports, and a class with exact_dport.        The class with exact_dport gives no hit to a
+                                Searches of every rule with l4_valid 0 and 1,  search with l4_valid 0, whatever its ports.
+                                ports inside and outside the specs.
+checker rewrite  top_acl_range  DR12. Destination checker 3 at 1024 to 2047,   Every result is in the old set when accepted
+                                named by rules in the banks and by one in the  at B - 4 or earlier, in the new set at B or
+                                ACL overflow store, above a catch rule of      later, and in either in between. The hit that
+                                lower priority. Saturating searches with ports only 1024 to 6100 (or 6000 to 2047) would give
+                                1023, 1024, 1500, 2047, 2048, 3000, 5999,      never appears. Every write is accepted and
+                                6000, 6050, 6100 and 6101 while the checker    reads back. Both ``c_acl_checker_window_*``
+                                moves to 6000 to 6100 in one write, back       points are hit.
+                                again, to lo above hi and to the reset value,
+                                then the same in the source pool, and a write
+                                while disabled.
+equal priority   top_acl_corner Two and three overlapping rules with the top   acl_priority is the tied priority and
+                                priority and different results, in the banks   acl_result one of the tied results on every
+                                of two classes and in the ACL overflow store,  result. A lower rule never wins. After the
+                                with a higher and a lower rule beside them.    ACL_MODIFY only the raised rule is returned.
+                                Saturating searches of the overlap, then
+                                ACL_MODIFY raising one of the tied rules.
+many tables      top_acl_corner permit tcp any host A eq 22 and its IPv6 host  Searches of each table hit only that table's
+                                form in every table, the same identities again rule, and each rule is in one of its own
+                                in each table with another priority,           candidate sets. EXISTS keeps the stored
+                                ACL_DELETE in one table, FLUSH_ACL of another  priority and result. The delete and the flush
+                                and FLUSH_VRF of the VRF with the number of a  touch only their own table, and FLUSH_VRF
+                                third.                                         touches none.
+overflow full    top_acl_corner Rules with no class until ACL_OVF_COUNT is     The rule with no class and the rule past the
+                                ACL_OVF_DEPTH, then one more, a rule past the  limit complete FULL and change nothing. The
+                                sharing limit of a class (a fifth rule of one  rule with room completes OK. READ_SLOT of
+                                table and destination /24 in ACL class 0), a   every entry matches the model and searches of
+                                class rule with room, and searches of every    every entry are right. After the delete the
+                                entry. Then ACL_DELETE of one entry and the    insert completes OK. ``c_acl_ovf_full`` is
+                                insert again.                                  hit.
+set written      top_acl_corner Saturating searches of one rule's fixed        Every result is the state before or after the
+                                material while the rule is inserted, modified, write, never a mix of two rules or the
+                                moved by another insert and deleted.           priority of one with the result of another.
+                                                                               ``c_acl_search_meets_write`` is hit.
+move search      top_acl_corner An IPv4 ACL class on four banks (two at the    Every rule involved is found throughout each
+                                reduced size) fixing the table and both whole  insert. The first three new rules complete OK
+                                addresses. The set function is linear, so      in one of their candidate sets with
+                                rules with chosen sets in every bank are       ACL_OVF_COUNT unchanged, and the fourth
+                                solved for over GF(2) with the model's         completes OK in the ACL overflow store. Every
+                                matrices. New rules are built that are placed  moved rule ends in one of its own candidate
+                                at once, need one move and need two moves. In  sets, and the rule of another class stays
+                                the last, two different rules can make the     where it was. ACL_INSERT takes at most 19
+                                second move, so that the limit of 15 examined  maintenance cycles. ``c_acl_moves_0`` to
+                                rules cannot hide the room. A fourth finds     ``c_acl_moves_2``, ``c_acl_search_fails``,
+                                every set within two moves held (16 rules at   ``c_acl_ovf_spill_after_search`` and
+                                full size) and spills. Each is repeated with a ``c_acl_move_skips_foreign_rule`` are hit.
+                                rule of another class, written by WRITE_SLOT,
+                                in one candidate set and the room elsewhere.
+                                Saturating searches of every rule involved.
+memory errors    top_acl_ecc    A single-bit flip in one way of a resident     Single-bit: the right result, acl_error on
+                                rule of each type, in its table field, a       every search that reads the set until the
+                                length, a spec, the priority, the result and a backdoor shows it repaired within 4,096 cycles
+                                prefix, alone and several at once in different of the first search certain to read it, the
+                                banks, under saturating searches. A double-bit error flag 0, and COUNTER CORRECTED and
+                                flip in one way of a hot rule with ACL         ACL_ERR_RESULTS. Double-bit: searches ignore
+                                commands running. A flip in a rule that an     the rule and set acl_error, one FAULT_HEAD
+                                insert then moves.                             entry of kind UNCORR with bank, set and way,
+                                                                               ACL_DELETE of the rule completes NOT_FOUND, no
+                                                                               insert moves it, and the set is not used again
+                                                                               until WRITE_SLOT writes every way empty.
+reset            top_acl_reset  Reset during the move search of an ACL_INSERT, Every ready and valid output is low during
+                                a FLUSH_ACL sweep, the middle of an ACL        reset, and no stale result or completion
+                                packet, a checker write waiting for its        comes. After reset the checkers read
+                                response, and with ACL searches in flight and  0x0000FFFF, the ACL class registers, ACL_OCC
+                                both outputs stalled. An s_axil read of a      and ACL_OVF_COUNT read 0, and the backdoor
+                                checker in the first cycle after reset, and a  finds every ACL set free. The search and the
+                                search with ACL fields and an ACL_INSERT       command are accepted in the first cycle after
+                                offered from that cycle.                       the init sweep, as an ACL miss and DISABLED.
+                                                                               The layout and the rules are then loaded again
+                                                                               and checked.
+malformed        top_acl_corner Every malformed case for each ACL opcode: a    BAD_COMMAND with nothing changed (backdoor,
+                                length above the family's width on either      ACL_OVF_COUNT, model), and the next command
+                                side, table id 2^ACL_ID_BITS and 0xFFFF,       parsed correctly. The odd packets complete as
+                                proto_kind 2 and 3, port kind 3, checker       the rule they store, so the clean form of each
+                                number RANGE_CHECKERS and 0xFFFF, tlast a beat is then EXISTS.
+                                early and missing. Odd but well-formed
+                                packets: values in specs of kind any, bits 39
+                                and 38 set, prefix bits past the length,
+                                FLUSH_ACL with the family bit set.
+slot access      top_acl_corner READ_SLOT of every way of a rule of each type. The ways read equal the testbench's own
+                                WRITE_SLOT of a rule way by way into a free    encoding of the rule. Between the writes,
+                                candidate set, with searches of its table in   searches match the set as its ways stand, and
+                                between, and of a copy into a set that is not  a set of mixed ways matches nothing.
+                                its candidate. READ_SLOT and WRITE_SLOT of ACL ACL_DELETE finds the rule written in its
+                                overflow entries, one written with valid 0,    candidate set but not the misplaced copy.
+                                entry ACL_OVF_DEPTH, bad beats A and F, and    ACL_OCC and ACL_OVF_COUNT follow every write,
+                                bit 62 set without bit 63.                     the bad accesses complete BAD_COMMAND, and a
+                                                                               written entry is matched as ACL_INSERT would
+                                                                               store it.
+flushes          top_acl_corner Rules in tables 0 to 3 and routes in VRFs 0 to FLUSH_VRF leaves every ACL set and ACL
+                                3. FLUSH_VRF of VRF 2 under searches, then     overflow entry as it was (backdoor before and
+                                FLUSH_ACL of table 1, which holds rules of     after). FLUSH_ACL leaves the routes of VRF 1,
+                                both families, under saturating searches of    removes table 1 in both families and completes
+                                the table.                                     within 4,728 (4,099 + n) + 48 cycles. Searches
+                                                                               of the table see all of it or none.
+enable check     top_acl_mgmt   Layouts that each break one ACL condition:     config_error is set and the engine stays
+                                dst_min above dst_max, src_min above src_max,  disabled for each, and a good layout is
+                                dst_max or src_max above the family's width,   enabled after. The refused writes answer
+                                an enabled ACL class with no bank, an IPv6     SLVERR. The enable after a change clears the
+                                class admitting no shape, a bank owned by      ACL banks and the ACL overflow store and
+                                class 12 to 15, a bank of a disabled ACL       zeroes ACL_OCC and ACL_OVF_COUNT. Checkers are
+                                class. ACL_CFG, ACL_LEN and BANK_OWNER written written enabled and disabled, unmapped
+                                while enabled or busy, and a layout change     checkers answer DECERR, and PARAM2 and VERSION
+                                with rules resident.                           read as specified.
+density_warn     top_acl_mgmt   ACL classes owning one, two, three and four    STATUS[19:16] is set for each enabled ACL
+                                banks (one and two at the reduced size), then  class below four banks and clear at four, with
+                                the example layout.                            the timing of the route classes' bits. The
+                                                                               example layout sets the bits of classes 1 and
+                                                                               3.
+================ ============== ============================================== ==============================================
+
+Cost in CI
+~~~~~~~~~~
+
+In the last ``.ci/run`` (see the README) the test step took 35.6 CPU minutes
+for its 52 runs, and the whole run 48.4 CPU minutes and 8.7 minutes of wall
+time. For the runs nearest to the new ones the runner printed top_lookup
+273 s, top_lookup_reduced 211 s, top_churn_reduced 190 s, top_corner 141 s,
+top_reset 91 s, top_ecc 36 s, top_mgmt 36 s and model 18 s. These are wall
+times from the start of the run's build, or of its wait for the shared build,
+to the end of the run, so they overstate the runs alone. Each estimate below
+scales the nearest present run by its work and adds 30% for the ACL model and
+the larger design.
+
+======================== ================================================ =======
+Runs                     Scaled from                                      CPU min
+======================== ================================================ =======
+top_acl                  top_lookup (2,400 routes, 300 updates and 7,000  4.0
+                         more cycles, 56,991 results): about 1,000
+                         commands to load, the same saturated phase and
+                         tail, and 100 single commands
+top_acl_reduced          top_lookup_reduced (3,000 updates): 1,500        2.5
+                         operations
+top_acl_corner, _reduced top_corner and top_corner_reduced, with the move 3.5
+                         search cases and 256 tables added
+top_acl_range, _reduced  top_lookup's cost per result, for 10,000         1.2
+                         saturating searches
+top_acl_ecc, _reduced    top_ecc and top_ecc_reduced                      1.0
+top_acl_reset, _reduced  top_reset and top_reset_reduced                  2.0
+top_acl_mgmt, _reduced   top_mgmt and top_mgmt_reduced                    1.0
+acl_model, _reduced      model, twice                                     0.6
+total                                                                     15.8
+======================== ================================================ =======
+
+With the CI runs of the later figures (about 1.7 CPU minutes, below), the ACL
+proofs (about 3, against 4.4 for the present ten), the CI rows of the ACL
+mutants (about 1.5) and 15% more for the larger design in every present build
+and run (about 7.3), CI comes to about 78 CPU minutes, within our limit of
+100. The test step keeps about 6.6 cores busy (35.6 CPU minutes in 5.4
+minutes), so the additions cost about 4.5 minutes of wall time, and CI would
+take about 13 minutes on the 8-core machine, within half an hour. Held to two
+cores it would take about 43 minutes, by the ratio of the earlier run that
+took 31.1 minutes for 56.0 CPU minutes there. Each new run is sized to stay
+below the runner's run limit of 300 s, top_acl being the longest at about
+240 s. If a first measured run exceeds its estimate by half, ``top_acl`` loses
+part of its saturated phase first, and ``make regress`` keeps the full length.
+
+Later figures
+~~~~~~~~~~~~~
+
+The next part of the feature measures the figures of the requirements on the
+ACL side, in tests that follow ``top_churn``, ``top_fill`` and ``top_flood``.
+
+=============== ==============================================================
+Test            Plan
+=============== ==============================================================
+top_acl_churn   ACL churn. An IPv4 ACL class on four banks fixing the table
+                and the destination /24 is filled to 75% of its slots with
+                random rules whose fixed material is drawn from 2^32 values,
+                then mixed ACL_INSERT, ACL_DELETE and ACL_MODIFY run under
+                saturating searches, steered to stay at 75%, then more with
+                backpressure and gaps. The other three classes hold a few
+                hundred rules. The test measures COUNTER MAINT_CMD per
+                operation (at most 20) and cycles per operation (at most 320),
+                and checks acceptance, every result and every per-command
+                bound. ``make churn`` runs 20,000 operations
+                (``top_acl_churn_long``) after ``top_churn_long``,
+                ``make regress`` runs 2,000 (``top_acl_churn``), and CI runs
+                5,000 at the reduced size (``top_acl_churn_reduced``, about
+                1 CPU minute from top_churn_reduced)
+top_acl_fill    ACL dense fill. Random rules are inserted until the first FULL
+                into an IPv4 ACL class on four banks fixing the table and the
+                destination /24 (``v4``), and into an IPv6 ACL class on four
+                banks fixing the table and the destination /32 with rules of
+                types 2 and 3 (``v6``). After every insert ACL_OCC and
+                ACL_OVF_COUNT must move by exactly what the completion implies
+                (WAYS slots for a placed rule, one entry for a spill), no FULL
+                may come before the ACL overflow store is full, the first must
+                come at or above 85% of the class's slots, and a FULL must
+                leave every rule where it was. Every FULL is printed with its
+                rule and the occupancy. A third fill (``warn``) uses a class
+                on two banks, which must show its STATUS[19:16] bit, and its
+                first FULL is printed with no figure applied (DR10).
+                ``make fill`` runs the three one insert at a time
+                (``top_acl_fill_*_exact``), ``make regress`` in batches, and
+                CI runs the reduced fill (``top_acl_fill_reduced``, a few
+                seconds)
+top_acl_flood   ACL repair. Single-bit flips without pause in ACL rows of
+                every rule type and in route rows, while ACL and route
+                commands run under saturating searches, then with the repair
+                queues full. Every flip in an ACL bank must be corrected in
+                place within 4,096 cycles of the first search certain to read
+                it, with acl_error on every search of the set before that, and
+                every command must keep its bound. A stuck bit in a hot ACL
+                row must cost one repair and one STUCK entry, as in
+                ``top_stuck``. ``make regress`` runs the full size and CI the
+                reduced one (about 0.6 CPU minutes from top_flood_reduced)
+=============== ==============================================================
+
+ACL figures
+~~~~~~~~~~~
+
+==================================== =============== ====================== ==============================================
+Figure                               Source          Limit                  Measured by (test, make target)
+==================================== =============== ====================== ==============================================
+latency of both results              use case 1      12 cycles              every ACL test (``make test``)
+accepts per 16 cycles, ACL updates   use case 1      at least 15            top_acl (``make test``), top_acl_churn_long
+                                                                            (``make churn``)
+ACL results against the model        use case 1      every result           every ACL test
+maintenance cycles per ACL_INSERT    Bounds          at most 19             top_acl, top_acl_corner (``make test``)
+ACL command time                     Bounds          stated bound           top_acl (``make test``), top_acl_flood
+                                                                            (``make regress``)
+FLUSH_ACL time                       Bounds          4,728 (4,099 + n) + 48 top_acl_corner (``make test``)
+                                                     cycles
+FULL in the example layout           DR11            none                   top_acl (``make test``)
+range seen after a checker write     Range checkers  old up to B - 4, new   top_acl_range (``make test``)
+                                                     from B
+ACL repair time                      use case 4      4,096 cycles           top_acl_ecc (``make test``), top_acl_flood
+                                                                            (``make regress``)
+maintenance cycles per ACL op        use case 2      at most 20             top_acl_churn_long (``make churn``),
+                                                                            top_acl_churn (``make regress``)
+cycles per ACL op                    use case 2      at most 320            top_acl_churn_long (``make churn``),
+                                                                            top_acl_churn (``make regress``)
+first FULL, ACL dense fill           use case 3      at least 85%           top_acl_fill_v4_exact, top_acl_fill_v6_exact
+                                                                            (``make fill``)
+ACL_OCC and ACL_OVF_COUNT            use case 5      equal to the backdoor  top_acl, top_acl_mgmt (``make test``)
+==================================== =============== ====================== ==============================================
+
+ACL cover points
+~~~~~~~~~~~~~~~~
+
+The ACL points join the checkers of ``dv/checkers/wtn_cover_chk.sv``, each
+written out on its own line as now. The last column names the test planned to
+hit each.
+
+====================================== ============= ============================================ ==================================
+Point                                  Checker       Counted when                                 Hit by
+====================================== ============= ============================================ ==================================
+``c_acl_<op>_<status>`` (16)           top           every ACL opcode completes with every status top_acl_corner, top_acl_mgmt
+                                                     that its table allows                        (DISABLED)
+``c_*_slot_acl_*`` (6)                 top           READ_SLOT and WRITE_SLOT of an ACL bank slot top_acl_corner
+                                                     and of an ACL overflow entry complete OK,
+                                                     and of an overflow entry BAD_COMMAND
+``c_acl_<family>_from_<source>`` (6)   top           a result per family from a bank rule, an ACL top_acl
+                                                     overflow rule or a miss
+``c_acl_type_1`` to ``_4`` (4)         top           a hit on a rule of each stored type          top_acl (types 1 to 3),
+                                                                                                  top_acl_corner (type 4)
+``c_acl_tie_banks``, ``_ovf`` (2)      top           a tie at the top priority within the banks,  top_acl_corner
+                                                     and between a bank and the ACL overflow
+                                                     store
+``c_acl_*_over_*`` (2)                 top           a bank rule wins over an ACL overflow rule   top_acl
+                                                     (``c_acl_bank_over_ovf``), and the reverse
+                                                     (``c_acl_ovf_over_bank``)
+``c_acl_l4_invalid``                   top           a search with l4_valid 0 reads a rule that   top_acl_corner
+                                                     matches it on everything but a port spec
+``c_acl_sport_range``, ``_dport`` (2)  top           a range spec matches through its checker,    top_acl
+                                                     per pool
+``c_acl_checker_window_*`` (2)         top           a search is accepted in B - 3 to B - 1 of a  top_acl_range
+                                                     checker write, per pool
+``c_acl_search_meets_write``           top           a search reads an ACL set in the cycle it is top_acl_corner
+                                                     written
+``c_acl_search_in_flush``              del           a search of a table is accepted while        top_acl_corner
+                                                     FLUSH_ACL of it runs
+``c_search_acl_*`` (2)                 top           a search finds a single-bit or a double-bit  top_acl_ecc
+                                                     error in an ACL bank
+``c_acl_ovf_full``                     top           the ACL overflow store is full               top_acl_corner
+``c_write_*`` of ACL registers (20)    top           a write to ACL_CFG, ACL_LEN and ACL_OCC of   top_acl_mgmt
+                                                     every ACL class, the first and last checker
+                                                     of each pool, ACL_OVF_COUNT, PARAM2, COUNTER
+                                                     16 and 17
+``c_check_acl_*`` (8)                  top           each ACL condition of the enable check fails top_acl_mgmt
+                                                     it alone
+``c_acl_density_warn_0`` to ``_3`` (4) top           an ACL class's density_warn bit is set       top_acl_mgmt, top_acl (classes 1
+                                                                                                  and 3)
+``c_acl_moves_0`` to ``_2`` (3)        ins           an ACL_INSERT finds room with no move, one   top_acl_corner (all),
+                                                     move and two moves                           top_acl_reduced
+``c_acl_search_fails``                 ins           a move search finds no room                  top_acl_corner, top_acl_reduced
+``c_acl_ovf_spill*`` (2)               ins           a rule with no class spills                  top_acl, top_acl_reduced
+                                                     (``c_acl_ovf_spill``), and a rule after a
+                                                     failed move search
+                                                     (``c_acl_ovf_spill_after_search``)
+``c_acl_move_corrected``               ins           an insert moves a rule with a corrected way  top_acl_ecc
+``c_acl_move_skips_uncorrectable``     ins           a move search passes over a rule with an     top_acl_ecc
+                                                     uncorrectable way
+``c_acl_move_skips_foreign_rule``      ins           a move search passes over a rule whose own   top_acl_corner
+                                                     fields give another class
+``c_acl_flush_multi``                  del           FLUSH_ACL meets a set with two or more ACL   top_acl_corner
+                                                     banks holding the table
+``c_flush_vrf_skips_acl``              del           FLUSH_VRF sweeps while ACL banks hold rules  top_acl_corner
+``c_reset_acl_*``                      ins, del, cmd reset in every step that the ACL commands    top_acl_reset
+                                                     add to ``wtn_ins``, ``wtn_del`` and
+                                                     ``wtn_cmd``, named after the RTL's steps
+====================================== ============= ============================================ ==================================
+
+ACL proofs
+~~~~~~~~~~
+
+The ACL proofs run at the reduced size of Proofs, with ACL_ID_BITS 2,
+RANGE_CHECKERS 2 and ACL_OVF_DEPTH 4, and each property is also written as
+concurrent SVA in a bound checker that runs in every test that binds its unit.
+Their depths go into the table of Proofs once they have run. slot_occ extends
+to ACL_OCC and the valid slots of the ACL banks.
+
+================= ================================== ========================= ========================================
+Proof             Property                           Engine, depth             Harness and what it leaves out
+================= ================================== ========================= ========================================
+acl_arb_priority  acl_priority is the largest        smtbmc k-induction, past  wtn_cmp's rule compare, wtn_acl_ovf and
+                  priority among the rules of the    the pipeline's length as  wtn_arb with free rows, free ACL
+                  ACL banks and the ACL overflow     arb_longest               overflow entries, free checker hit
+                  store that match, acl_result is                              vectors and free search fields. The set
+                  one of theirs, acl_hit is set                                choice, the SECDED decoder and the
+                  exactly when one matches, and a                              checker compare are taken as given
+                  miss is all 0
+acl_move_visible  a resident rule R is whole, with   smtbmc bmc, through an    the insert engine against a model of two
+                  its priority and result, in one of ACL_INSERT with two moves banks owned by one IPv4 ACL class
+                  its candidate sets in every cycle  (eight slots at the       holding a free but consistent table
+                  of an ACL_INSERT                   reduced size)             (every rule in one of its own candidate
+                                                                               sets by the reduced matrices), with R's
+                                                                               set fixed per task
+engine_bound_acl  ACL_INSERT makes at most two       abc pdr, unbounded        as engine_bound, grant within W cycles
+                  insert-engine transactions of at                             and responses 7 cycles after issue with
+                  most 19 maintenance cycles in all,                           free data
+                  ACL_DELETE and ACL_MODIFY one
+                  delete-engine transaction,
+                  FLUSH_ACL 2^SET_BITS + n + 3
+slot_leak_acl     a set holding R means R is         abc bmc3 from empty       ``wtn_top`` without the register block,
+                  committed or its ACL command is in banks, and smtbmc bmc     ``wtn_ecc`` and the searches, SECDED
+                  flight, and a committed R is whole with R resident           passed through. From empty banks any
+                  in one of its candidate sets or in (slot_leak_acl_resident,  ACL_INSERT, ACL_DELETE, ACL_MODIFY and
+                  the ACL overflow store unless its  long)                     FLUSH_ACL of IPv4 rules. With R
+                  own ACL_DELETE, ACL_MODIFY or                                resident, ACL_DELETEs of R, so that one
+                  FLUSH_ACL is in flight                                       completes within the depth
+cmd_order_acl     each command completes exactly     smtbmc k-induction with   engines free, each done only while it
+                  once, in order, with ACL opcodes   invariants, as cmd_order  holds a command, with packets of every
+                  and ACL overflow accesses among                              ACL length and completions of one and
+                  route commands                                               eight beats
+================= ================================== ========================= ========================================
+
+Mutants on the ACL lines
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ACL rows come from one new draw of 30 lines, half of them control lines,
+shared among the units by lines of logic (``--per-unit``) and taken only from
+lines that the ACL change added or rewrote. ``scripts/mutants_draw.py`` needs
+two changes for this. Its unit map gets the new units (``wtn_acl_ovf``,
+``wtn_acl_ovf_entry``, ``wtn_cmp_acl``, ``wtn_acl_unpack``, ``wtn_acl_pack``,
+``wtn_acl_class`` and ``wtn_acl_hash``), each with the cheapest test that
+drives it (its unit test once that has ACL cases, else ``top_acl_reduced``),
+and it gets a way to keep only the lines that ``git blame`` dates after the
+version 1.0 commit, so that old lines of the shared units are not drawn again.
+The rows are committed before any run, and each is applied to a copy as for
+the present table. The table already holds its two waivers (m09 and m18), so
+an ACL row that survives needs a new test case or an equivalence proof by eqy.
+CI takes the cheapest caught row of every ACL unit of more than 100 lines, and
+``make mutants MUTANT_IDS=all`` runs them all. Rows of the present table whose
+lines the ACL change moves follow their lines as before.
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+===== ========================================================================
+Case  Covered by
+===== ========================================================================
+DR10  ``top_acl_fill_v4_exact`` and ``top_acl_fill_v6_exact`` (``make fill``):
+      four-bank ACL classes reach their first FULL at 85% or more with the ACL
+      overflow store full. ``top_acl_fill_warn_exact``: a class on two banks
+      shows its STATUS[19:16] bit and its first FULL is printed.
+      ``top_acl_mgmt``: the bit for classes of one to four banks. CI runs
+      ``top_acl_mgmt``, ``top_acl_mgmt_reduced`` and ``top_acl_fill_reduced``
+DR11  ``top_acl``: each common shape in 32 tables in the example layout, with
+      no FULL, ACL_OVF_COUNT within the model's bounds and only the rules with
+      no class in the ACL overflow store. ``top_acl_corner``: the sharing
+      limit of a class passed by one rule, which goes to the ACL overflow
+      store
+DR12  ``top_acl_range`` and ``top_acl_range_reduced``: the checker rewrite of
+      DR12 under saturating searches, every result within the old or the new
+      range and never a mix
+===== ========================================================================
