@@ -44,21 +44,21 @@ Where the cells go
 A generic Yosys count of each unit at the pnr size (``make synth-units-pnr``)
 shows that most of the logic does not shrink with the table. Only the bank,
 compare and key units scale with NUM_BANKS, and only the overflow store with
-OVF_DEPTH. The counts were taken on the RTL before its last three changes, so
-wtn_ecc lacks the stuck lists and wtn_cmp the syndrome registers.
+OVF_DEPTH. The counts are of the present RTL.
 
 ============== ======= ====== ==========================================
 Unit           Cells   Flops  Grows with
 ============== ======= ====== ==========================================
 wtn_ovf        22,103  3,464  OVF_DEPTH (about 1,380 cells an entry)
 wtn_ins        20,734  4,248  nothing at these sizes (walk stack of rows)
-wtn_cmp        12,916  2,076  NUM_BANKS x WAYS
+wtn_cmp        13,100  2,188  NUM_BANKS x WAYS
+wtn_ecc        11,755  1,378  NUM_BANKS x REPAIR_DEPTH, stuck lists per
+                              repair queue
 wtn_key        10,136  1,091  NUM_BANKS, four class lanes
-wtn_del         9,368  1,484  nothing at these sizes
-wtn_csr         7,503    887  NUM_BANKS, classes, counters
-wtn_ecc         7,019  1,039  NUM_BANKS x REPAIR_DEPTH
+wtn_del         9,595  1,509  nothing at these sizes
+wtn_csr         7,666    919  NUM_BANKS, classes, counters
 wtn_slot_pipe   4,372  2,816  NUM_BANKS
-wtn_arb         4,289  1,244  NUM_BANKS x WAYS
+wtn_arb         4,294  1,264  NUM_BANKS x WAYS
 wtn_cmd         2,469    753  nothing
 wtn_bank        1,183    310  one of NUM_BANKS
 wtn_sched         133     18  nothing
