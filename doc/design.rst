@@ -1216,9 +1216,9 @@ the SET_BITS result is registered per bank. We mask per bank rather than per
 class because 304 AND gates and two thermometer decoders per bank cost less
 than a 4:1 mux of four masked words into every bank.
 
-The rows of the 16 full-size matrices hold 129 to 178 ones (154 on average),
+The rows of the 16 full-size matrices hold 128 to 178 ones (151.9 on average),
 so a set bit is an XOR of at most 178 material bits, eight levels of
-two-input XOR. Bank 0 alone would need 1,833 two-input XORs. In a sketch of
+two-input XOR. Bank 0 alone would need 1,820 two-input XORs. In a sketch of
 that bank (material register, per-bank mask decode, set register), Yosys
 shared terms between the rows down to about 1,180 XOR and XNOR gates, and the
 bank took 2,290 generic cells besides its flops. Mapped to the ASAP7 RVT cells
@@ -1305,7 +1305,7 @@ a tie. Both modules gain a KEY_BITS parameter (default LEN_BITS), so the
 route instances do not change and the ACL ones compare 16-bit priorities. In
 sketches a 4:1 pick of 16-bit keys with a 20-bit payload took 730 generic
 cells and 753 ps, and a 5:1 pick 1,140 cells and 777 ps. A 17:1 pick in one
-cycle would also fit (1,102 ps) but took 12,400 cells, so we keep the two
+cycle would also fit (1,102 ps) but took 12,420 cells, so we keep the two
 levels. Cycle 9 forces the ACL miss (acl_hit, priority and result 0) when
 the search was accepted while disabled or hit the ACL flush register, and
 acl_error stays as read. The FIFO entry grows by 38 bits.
@@ -1448,7 +1448,8 @@ issues an ACL_KEY for each of their rules, and a free set there gives two
 moves. It stops after 15 ACL_KEYs of resident rules. The registers are the new
 rule, the four candidate rows of the first read, the three rows of the rule
 being examined, the free set's bank and set, and a 2-bit candidate index, a
-2-bit child index and a 4-bit read count. The responses of the deepest reads
+2-bit child index and a 4-bit read count. These sizes are why the enable
+check limits an ACL class to four banks. The responses of the deepest reads
 are only tested for a free set and are not kept. A row holding an
 uncorrectable way, or a rule whose own fields give it another class, is
 neither free nor examined. The writes go deepest first: the second rule into
@@ -1809,9 +1810,10 @@ specification in one bit                against the independent vectors of the m
 Stored-rule corner cases (WRITE_SLOT    Unit tests of wtn_cmp_acl take them from the
 types, lengths past the stored width,   Rule layout rules, one case each.
 unlisted kinds, checker numbers)
-A resident rule whose stored lengths   Moving such a rule can lose it for searches.
+A resident rule whose stored lengths    Moving such a rule can lose it for searches.
 or flags do not fit its class (only     The specification has the insert leave it in
-WRITE_SLOT makes one)                   place, which costs wtn_ins_walk one class check.
+WRITE_SLOT makes one)                   place, at the cost of one class check in
+                                        wtn_ins_walk.
 The reduced size has two banks, so an   ACL tests at the reduced size give both banks
 ACL class and a route class cannot      to one ACL class; the route tests keep theirs.
 both have two

@@ -147,3 +147,50 @@ R22       make pnr on wtn_bank with every port timed from the     medium   each 
           226 ps, and hold repair stops at its buffer limit                the same tree does; a virtual clock's latency
           (RSZ-0060), as it does in wtn_cmd.                               is one figure for both corners
 ========= ======================================================= ======== ============================================= ======================
+
+ACL classification
+------------------
+
+The plan of ACL classification for version 1.1 was reviewed before its RTL,
+with DR10 to DR12 from the review of the plan and R23 to R27 from a review of
+the specification that followed it. R28 comes from a model of the dense fill
+run while the specification was written. None of these has RTL yet, so the
+tests named below are planned in the test plan (section ACL classification)
+and have not run.
+
+========= ======================================================= ======== ============================================= ======================
+Case      Failing case                                            Severity Fix                                           Covered by (planned)
+========= ======================================================= ======== ============================================= ======================
+DR10      An ACL class on two banks filled with random rules. A   medium   four banks are the stated minimum for the     top_acl_fill_v4_exact,
+          rule fills a set, so it has one candidate per bank,              density figure; a smaller class sets its      top_acl_fill_warn_exact
+          which stops near 50% at any walk depth.                          bit in STATUS[19:16]
+DR11      Common lines (deny ip 10.0.0.0/8 any, permit icmp any   medium   a rule stores every bit, and its set is a     top_acl, top_acl_corner
+          any, port ranges, IPv6 host rules) have no index                 per-bank matrix over the class's whole fixed
+          window, so they all share the ACL overflow store and             material; the example layout gives each
+          a typical edge ACL completes FULL with the banks                 common shape a class
+          empty.
+DR12      Range checker 3 is moved from 1024-2047 to 6000-6100    medium   two pools of checkers, each one 32-bit        top_acl_range,
+          in two writes; between them it reads 1024-6100 and a             register written at once; searches accepted   top_acl_range_reduced
+          packet to port 3000 is matched by neither list.                  after the write response see the new range
+R23       A fill whose ACL overflow store is already full of      medium   the density figure is stated for a fill that  top_acl_fill_v4_exact
+          other rules reaches its first FULL near 80%, while one           starts with the store empty, with the full
+          that starts empty reaches 90%; the figure could be read          store's case stated beside it
+          either way.
+R24       An ACL class of eight banks: the first read returns     medium   the enable check limits an ACL class to four  top_acl_mgmt
+          eight candidate rows and a resident rule's read seven,           banks, the number the insert's registers
+          more than the insert keeps.                                      hold
+R25       A CLASS_CFG write alone, then an enable: the banks are  medium   the first enable after a write of any class   top_acl_mgmt
+          cleared but the ACL overflow store was not, so half of           register empties the ACL overflow store and
+          a table survived.                                                zeroes ACL_OCC and ACL_OVF_COUNT
+R26       Five server lines in one /24 in each of many tables:    medium   the example layout states what it fits and    top_acl_corner (one
+          the fifth of each table spills, and the 33rd table               which class to add for such lists             rule past a sharing
+          completes FULL with the banks nearly empty.                                                                    limit)
+R27       The specification allowed two insert transactions for   low      one transaction of at most 19 maintenance     top_acl (command
+          ACL_INSERT while the plan uses one, doubling its stated          cycles, and the bound that follows from it    limits)
+          bound, and described the move search breadth first.              (5,247 cycles at full size); the search is
+                                                                           described depth first
+R28       The walk of the route classes, run to depth 8 over a    medium   a search of every way to make room with at    top_acl_fill_v4_exact,
+          four-bank ACL class, reached the first FULL at 85.5% on          most two moves, reading the sets of at most   top_acl_corner (move
+          average and 84.2% at worst, below 85% on 5 of 24 fills.          15 rules (90.7% on average, 89.6% at worst    search cases)
+                                                                           over 96 fills in a model of the class)
+========= ======================================================= ======== ============================================= ======================

@@ -921,6 +921,15 @@ class gathers rule shapes that fix the same bits. A rule's set in a bank is a
 hash of those bits, and the bits that a rule leaves open are compared through
 its stored lengths and specs, as a route's tag is.
 
+Version 1.1 changes these statements of the sections above: ``error`` of a
+result covers route banks, the overflow store and the default table only; the
+opcode table gains opcodes 7 to 10 below, and the location beat's bit 62
+selects the ACL overflow store when bit 63 is set; FLUSH_VRF reads and clears
+only the banks of route classes; BANK_OWNER.class is four bits wide; VERSION
+reads 0x00010001; and the first enable after a write of any class register
+also empties the ACL overflow store. Where this section and an earlier one
+differ, this section holds for version 1.1.
+
 ACL parameters
 ~~~~~~~~~~~~~~
 
@@ -1271,9 +1280,11 @@ holds the identity. A rule with a class is placed in a free candidate set.
 When none is free, the engine looks for room by moving at most two rules of
 the class: a rule in a candidate set to a free candidate set of its own in
 another bank, or that rule to the set of a second rule that moves on to a free
-set of its own. It examines the resident rules of the candidate sets bank by
-bank, then the rules in their other candidate sets, reading the candidate sets
-of at most 15 rules, and never moves a rule with an uncorrectable way. Each
+set of its own. It takes the candidate sets one bank at a time, and for each
+examines the rule held there and then, if that rule has no free set, the rules
+in that rule's other candidate sets, before going on to the next bank. It
+reads the candidate sets of at most 15 rules, and never moves a rule with an
+uncorrectable way. Each
 moved rule is written to its new set before its old set is rewritten, the
 deepest first, so searches find it throughout. A search that finds no room
 changes nothing, and the rule then goes to the ACL overflow store, as a rule
@@ -1288,7 +1299,9 @@ there. Both complete NOT_FOUND when there is none. A rule with an
 uncorrectable way counts as absent.
 
 FLUSH_ACL removes every rule of the header's table, in both families, from the
-ACL banks and the ACL overflow store. Searches of that table return an ACL
+ACL banks and the ACL overflow store. It compares the whole 8-bit table field
+of a stored rule, whose bits above ACL_ID_BITS an ACL command always stores
+as 0. Searches of that table return an ACL
 miss (acl_hit 0, zero result and priority) from the first cycle in which the
 flush is under way, and acl_error still reports the slots they read. The sweep
 is that of FLUSH_VRF, made over the banks of ACL classes. In each set it reads
@@ -1302,14 +1315,15 @@ FLUSH_VRF skips the banks of ACL classes, and route commands never touch the
 ACL overflow store. ACL commands never touch route banks, the overflow store
 or the default table.
 
-Bounds. A rule is a single copy that is never expanded, so ACL_INSERT makes at
-most two insert-engine transactions of at most 19 maintenance cycles in all
-(16 reads and 3 writes for two moves, or 16 reads and the ACL overflow write),
-and ACL_DELETE and ACL_MODIFY make one delete-engine transaction, as route
-commands of one copy do. No ACL transaction is longer than the route
-transactions of the same engine, so the requester waits of Command semantics
-hold with ACL commands in the mix, and the bounds are those of route commands
-with n = 1. FLUSH_ACL is 2^SET_BITS + n + 3 transactions, n being the ACL bank
+Bounds. A rule is a single copy that is never expanded, so ACL_INSERT makes
+one insert-engine transaction of at most 19 maintenance cycles (16 reads and 3
+writes for two moves, or 16 reads and the ACL overflow write), and ACL_DELETE
+and ACL_MODIFY make one delete-engine transaction, as route commands of one
+copy do. No ACL transaction is longer than the route transactions of the same
+engine, so the requester waits of Command semantics hold with ACL commands in
+the mix. The bounds are therefore the engine's wait plus 16 cycles for each
+maintenance cycle, as there, so ACL_DELETE and ACL_MODIFY have those of route
+commands with n = 1 and ACL_INSERT that of its one transaction. FLUSH_ACL is 2^SET_BITS + n + 3 transactions, n being the ACL bank
 rows holding rules of the table when it starts and the three being the raising
 and dropping of the flush register and the ACL overflow flush. Under the
 conditions of Command semantics (accepted while ``m_cpl_tready`` is high and no
@@ -1319,7 +1333,7 @@ numbers of cycles of the beat with tlast:
 =============================================== ====================== ====================
 ACL command                                     Full                   Reduced
 =============================================== ====================== ====================
-ACL_INSERT                                      10,174                 1,342
+ACL_INSERT                                      5,247                  831
 ACL_DELETE or ACL_MODIFY, rule stored once      4,776                  808
 ACL_DELETE or ACL_MODIFY, rule repeated by      5,256                  840
 WRITE_SLOT
@@ -1361,8 +1375,11 @@ beats A to G (8 beats), and WRITE_SLOT of one takes the header, the location
 and beats A to G (9 beats). WRITE_SLOT checks beats A and F as ACL_INSERT
 checks its header and rule beat, completing BAD_COMMAND otherwise, and stores
 the entry as ACL_INSERT would store the rule, with prefix bits beyond each
-length and the values of specs of kind any set to 0. A written entry with
-valid 0 is empty. The beats after A of an empty entry read back undefined.
+length and the values of specs of kind any set to 0. Bits of beats F and G
+that no field uses read back 0. A written entry with valid 0 is empty, and
+beats B to G are then not checked. The beats after A of an empty entry read
+back undefined. A search accepted in the cycle in which WRITE_SLOT writes an
+entry sees either the old or the new entry.
 WRITE_SLOT does not look for the identity elsewhere, so it can store a second
 copy of a rule. ACL_INSERT then completes EXISTS, and ACL_DELETE and
 ACL_MODIFY act on every copy. ACL_OVF_COUNT follows every write. Reset empties
@@ -1402,11 +1419,11 @@ Offset      Name             Access Reset        Contents
 Here a runs from 0 to 3, so ACL class a is at the offset that class 8 + a
 would have in the CLASS_CFG rows, and n runs from 0 to RANGE_CHECKERS - 1.
 The offsets of checkers n = RANGE_CHECKERS and above are unmapped. ACL_CFG,
-ACL_LEN and BANK_OWNER are class registers under Changing the layout. A write
-to one is refused unless CTRL.enable is 0 and STATUS.idle is 1, and the first
-enable after a write of any of them clears every bank, the
-overflow store and the ACL overflow store and zeroes every occupancy counter
-and ACL_OVF_COUNT. The range checkers are not class registers. The counters
+ACL_LEN and BANK_OWNER are class registers under Changing the layout, beside
+CLASS_CFG. A write to one is refused unless CTRL.enable is 0 and STATUS.idle is
+1. The first enable after a write of any class register, route or ACL, clears
+every bank, the overflow store and the ACL overflow store and zeroes every
+occupancy counter, ACL_OCC and ACL_OVF_COUNT. The range checkers are not class registers. The counters
 follow the rules of Counters.
 
 === ================ ====================================================
@@ -1424,15 +1441,20 @@ UNCORRECTABLE, DROPPED, REPAIRS and STUCK the slots of ACL banks.
 Enable check. Besides the checks of Classes, the enable check fails when, for
 an enabled ACL class, dst_min is above dst_max or src_min above src_max,
 dst_max or src_max is above the family's width (V4_BITS or V6_BITS), the class
-owns no bank, or the class is IPv6 and its ranges admit no stored shape
-(dst_min and src_min both above 0 and one of them above V6_BITS/2). It also fails when an
-owned bank names class 12 to 15 or a disabled ACL class. A failed check leaves
+owns no bank or more than four, or the class is IPv6 and its ranges admit no
+stored shape (dst_min and src_min both above 0 and one of them above
+V6_BITS/2). It also fails when an owned bank names class 12 to 15 or a
+disabled ACL class. The limit of four banks comes from the insert, which keeps
+the rows of one rule's candidate sets and of one resident rule's sets while it
+looks for room. A failed check leaves
 the engine disabled and sets STATUS.config_error.
 
-Density. With the ACL overflow store full, the first ACL_INSERT that completes
-FULL comes at or above 85% of the class's slots for an ACL class of at least
-four banks filled with rules whose fixed material is drawn uniformly from at
-least 2^(SET_BITS + 8) values. An enabled ACL class owning fewer than four
+Density. In a fill of one ACL class of four banks that starts with the ACL
+overflow store empty, so that the store holds only this class's spills when it
+is full, the first ACL_INSERT that completes FULL comes at or above 85% of the
+class's slots, for rules whose fixed material is drawn uniformly from at least
+2^(SET_BITS + 8) values. A store already full of other rules leaves the class
+no spills, and the first FULL can then come near 80%. An enabled ACL class owning fewer than four
 banks is accepted and sets its bit in STATUS[19:16], with the timing of the
 route classes' density_warn bits.
 
@@ -1482,10 +1504,13 @@ class 2 four per table and protocol, and class 3 two per table and
 destination /32. A table with permit udp any any lines for ports 53, 123, 161,
 500 and 514, say, puts the fifth in the ACL overflow store. Where a list has
 many such lines, a class with exact_proto and exact_dport numbered below class
-2 spreads them by port. Classes 1 and 3 own two banks each and set their
-acl_density_warn bits. They suit lists with a few source-prefix lines per
-table and a few thousand IPv6 rules, well below the figure of a four-bank
-class. The IPv6 route class is below its three-bank minimum and sets its
+2 spreads them by port. The 32 entries of the ACL overflow store are shared
+by every table, so this layout fits lists in which few tables go past these
+limits, and a list with five server lines in one /24 in each of many tables
+needs a class that fixes the destination port too. Classes 1 and 3 own two
+banks each and set their acl_density_warn bits. They suit lists with a few
+source-prefix lines per table and at most two IPv6 rules per table in one
+destination /32, well below the figure of a four-bank class. The IPv6 route class is below its three-bank minimum and sets its
 density_warn bit, as Classes describes.
 
 ACL memory errors

@@ -1196,12 +1196,13 @@ flushes          top_acl_corner Rules in tables 0 to 3 and routes in VRFs 0 to F
 enable check     top_acl_mgmt   Layouts that each break one ACL condition:     config_error is set and the engine stays
                                 dst_min above dst_max, src_min above src_max,  disabled for each, and a good layout is
                                 dst_max or src_max above the family's width,   enabled after. The refused writes answer
-                                an enabled ACL class with no bank, an IPv6     SLVERR. The enable after a change clears the
-                                class admitting no shape, a bank owned by      ACL banks and the ACL overflow store and
-                                class 12 to 15, a bank of a disabled ACL       zeroes ACL_OCC and ACL_OVF_COUNT. Checkers are
-                                class. ACL_CFG, ACL_LEN and BANK_OWNER written written enabled and disabled, unmapped
-                                while enabled or busy, and a layout change     checkers answer DECERR, and PARAM2 and VERSION
-                                with rules resident.                           read as specified.
+                                an enabled ACL class with no bank or with      SLVERR. The enable after a change clears the
+                                five, an IPv6 class admitting no shape, a bank ACL banks and the ACL overflow store and
+                                owned by class 12 to 15, a bank of a disabled  zeroes ACL_OCC and ACL_OVF_COUNT, after an
+                                ACL class. ACL_CFG, ACL_LEN and BANK_OWNER     ACL or a route class write alike. Checkers are
+                                written while enabled or busy, and a layout    written enabled and disabled, unmapped
+                                change with rules resident.                    checkers answer DECERR, and PARAM2 and VERSION
+                                                                               read as specified.
 density_warn     top_acl_mgmt   ACL classes owning one, two, three and four    STATUS[19:16] is set for each enabled ACL
                                 banks (one and two at the reduced size), then  class below four banks and clear at four, with
                                 the example layout.                            the timing of the route classes' bits. The
@@ -1472,8 +1473,8 @@ Design review cases
 Case  Covered by
 ===== ========================================================================
 DR10  ``top_acl_fill_v4_exact`` and ``top_acl_fill_v6_exact`` (``make fill``):
-      four-bank ACL classes reach their first FULL at 85% or more with the ACL
-      overflow store full. ``top_acl_fill_warn_exact``: a class on two banks
+      four-bank ACL classes, filled from an empty ACL overflow store, reach
+      their first FULL at 85% or more, after the store is full. ``top_acl_fill_warn_exact``: a class on two banks
       shows its STATUS[19:16] bit and its first FULL is printed.
       ``top_acl_mgmt``: the bit for classes of one to four banks. CI runs
       ``top_acl_mgmt``, ``top_acl_mgmt_reduced`` and ``top_acl_fill_reduced``
