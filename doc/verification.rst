@@ -342,7 +342,7 @@ on such a copy.
 
 CI runs every proof in ``dv/formal/<group>/``: walk_visible, key_sets,
 arb_longest, sched_wait, engine_bound_ins, engine_bound_ins_progress,
-engine_bound_del, slot_occ, slot_leak and cmd_order, 4.4 CPU minutes in the
+engine_bound_del, slot_occ, slot_leak and cmd_order, 4.1 CPU minutes in the
 last ``.ci/run``. The runs in ``dv/formal/<group>/long/`` are left to ``make
 formal-long`` to keep CI within its time: engine_bound_ins_limits (about 6.5
 CPU minutes), engine_bound_ins_copies, the cover runs of both engines,
@@ -804,11 +804,10 @@ never move at run time. The default arms of the state cases of ``wtn_cmd``,
 ``wtn_ecc`` and ``wtn_eng_seq`` are reached only from codes 6 and 7 of their
 3-bit state registers, which no transition assigns and reset clears.
 
-The figures below were taken by the CI run of ``make test COVERAGE=1`` and
-``make coverage COVERAGE_REUSE=1`` on seed 1 over the 52 runs of ``make
-test``, at both configurations. The report was taken again on that run's
-data after the exclusion of the ECC state case's default arm was moved back
-to its line, which the stuck-slot change had shifted onto live code. Every unit not
+The figures below were taken by the last CI run of ``make test COVERAGE=1``
+and ``make coverage COVERAGE_REUSE=1`` on seed 1 over the 54 runs of ``make
+test``, at both configurations (the two runs of the ACL model's self-test
+reach no RTL). Every unit not
 in the table reached 100% of its lines and branches. The SECDED encoder and
 the skew have no points left after the exclusions, and ``wtn_cmp_entry``,
 ``wtn_ovf_level`` and ``wtn_popcount`` are continuous assignments with no

@@ -175,11 +175,11 @@ So did the six proofs of `make formal-long` besides slot_leak_resident
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 41,082 flips and 11,522 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,049 to 1,047,068 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,580 cycles after its reporting read | `make flood`, top_flood_scrub_long |
 | Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes. The IPv4 and IPv6 /0 defaults of one VRF are inserted, the IPv4 one again (EXISTS) and then deleted and the IPv6 one modified, and an IPv6 default is written and read back through the default-table window, with every search checked against the model. FLUSH_VRF of a VRF holding IPv4, IPv6 and /0 routes completes under searches, and its searches then miss. READ_SLOT of a bank slot matches the backdoor, and of every overflow entry the model. CLASS_OCC of every class equals a backdoor count of valid slots after loading, after the counter checks, after re-enables and after a layout change | `make test`, top_corner, top_mgmt |
-| RTL line and branch coverage | at least 90% each | 99.6% of lines (2,568 of 2,579) and 99.4% of branches (946 of 952), merged over the 52 runs of `make test` at both configurations, 9 exclusions with their reasons in `dv/coverage/exclusions.txt` (report taken again on the CI run's data after the exclusion of the ECC state case's default arm was moved back to its line) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
+| RTL line and branch coverage | at least 90% each | 99.6% of lines (2,568 of 2,579) and 99.4% of branches (946 of 952), merged over the 54 runs of `make test` at both configurations (two of them, the ACL model's self-test, reach no RTL), 9 exclusions with their reasons in `dv/coverage/exclusions.txt`, in the last `.ci/run` | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 66 rows ran on the present RTL in 49.2 CPU minutes with the baselines and 21 minutes of wall time, two rows at a time on an 8-core machine beside a layout and the full-size synthesis | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
-| Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | aims at half an hour | 8.7 minutes of wall time and 48.4 CPU minutes, within our own limit of 100 CPU minutes, which keeps a 2-core machine within CI's limit (lint 1.2, elab 0.5, test 35.6, coverage 0.0, mutants 6.7 for 31 rows and formal 4.4 CPU minutes, as `.ci/run` prints them; user and system time of the whole run 48.4 minutes) on a clean clone with an empty HOME and an empty compiler cache, on an 8-core machine with another test run starting beside it in its last three minutes; 57 passed, 0 failed. Not measured again on two cores: the earlier tree's run of 56.0 CPU minutes took 31.1 minutes held to two cores (`taskset`) | `.ci/run` |
+| Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.1 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
+| CI time | aims at half an hour | 26.0 minutes of wall time and 46.3 CPU minutes held to two cores (`taskset`) of an 8-core machine on which two layouts ran, within our own limit of 100 CPU minutes, which keeps a 2-core machine within CI's limit (lint 1.2, elab 0.5, test 33.8, coverage 0.0, mutants 6.7 for 31 rows and formal 4.1 CPU minutes, as `.ci/run` prints them; user and system time of the whole run 46.3 minutes), on a clean clone with an empty HOME; 59 passed, 0 failed | `.ci/run` |
 
 Synthesis of the whole design at full size (`make synth`, ASAP7, slow corner
 WC, 320 MHz, before placement, input and output delays of 625 ps maximum and
