@@ -344,10 +344,12 @@ CI runs every proof in ``dv/formal/<group>/``: walk_visible, key_sets,
 arb_longest, sched_wait, engine_bound_ins, engine_bound_ins_progress,
 engine_bound_del, slot_occ, slot_leak and cmd_order, 4.1 CPU minutes in the
 last ``.ci/run``. The runs in ``dv/formal/<group>/long/`` are left to ``make
-formal-long`` to keep CI within its time: engine_bound_ins_limits (about 6.5
-CPU minutes), engine_bound_ins_copies, the cover runs of both engines,
-engine_bound_del4 with its cover run, and slot_leak_resident. Both targets
-print the wall and CPU time of each proof. ``scripts/formal.sh`` names no
+formal-long`` to keep CI within its time: engine_bound_ins_limits,
+engine_bound_ins_copies, the cover runs of both engines, engine_bound_del4
+with its cover run, and slot_leak_resident. On the present RTL the six
+besides slot_leak_resident passed in 536 CPU seconds in all, the longest
+being engine_bound_ins_limits at 186 s. Both targets print the wall and CPU
+time of each proof. ``scripts/formal.sh`` names no
 task, so SymbiYosys runs only the default task of a file. In walk_visible and
 key_sets that is ``prove``, and their other tasks are not run by any make
 target (walk_visible's ``full`` was run once by hand).
