@@ -1198,7 +1198,8 @@ carry the same type from 1 to 4, the family being IPv4 for type 1 and IPv6
 otherwise. Any other contents, which only WRITE_SLOT or a memory error can
 make, are neither a rule nor free, and the insert never places a rule there or
 moves it. Nor does it move a rule whose own fields give it a class other than
-the bank's owner (again only WRITE_SLOT can store one).
+the bank's owner, or a rule held in a set that is not one of its own candidate
+sets (again only WRITE_SLOT can store one).
 
 Searches compare a stored rule as it stands, so a rule written by WRITE_SLOT
 is matched as follows. The family that its type gives must equal the

@@ -875,6 +875,20 @@ search reads, for the backdoor and for the error flag. A result never depends
 on placement. The model scans the rules of the search's family and table and
 takes the largest priority among those that match.
 
+For tests that use WRITE_SLOT or inject faults the model also keeps a
+stored-row view. Sets written with WRITE_SLOT or loaded from the backdoor, and
+ACL overflow entries written, are held as they stand. Searches compare them as
+the specification's Rule layout describes, ACL commands find only copies
+stored as ACL_INSERT stores them in a candidate set or the ACL overflow store,
+and FLUSH_ACL empties every set holding a rule of its table. A way can be
+marked correctable, uncorrectable or under repair, and the model tells for
+each search whether acl_error must be 1, must be 0 or may be either. The
+model's own self-test (``acl_model`` and ``acl_model_reduced`` in ``make
+test``) checks it against values worked by hand from the specification and
+against the set-function vectors of ``dv/tests/cases/acl_hash_vectors.txt``,
+which an independent implementation (``acl_hash_vectors.py`` beside it)
+writes.
+
 Its own test (``acl_model`` and ``acl_model_reduced`` in
 ``dv/unit/acl_model``) works hand-made cases of the matching, status and class
 rules and checks the set function against vectors made by an independent

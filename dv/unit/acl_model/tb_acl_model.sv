@@ -234,6 +234,843 @@ module tb_acl_model;
     model.disable_class(0);
   endtask
 
+  // Address with value in its first bits bits
+  function automatic addr_t top(int value, int bits);
+    return addr_t'(value) << (ADDR_BITS - bits);
+  endfunction
+
+  function automatic checker_pool_t pool_with(checker_pool_t pool, int n, bit [31:0] bounds);
+    pool[n] = bounds;
+    return pool;
+  endfunction
+
+  task automatic expect_error(string name, acl_search_t search, int wanted);
+    expect_int({name, ", acl_error"}, model.error_expect(search), wanted);
+  endtask
+
+  task automatic expect_bounds(string name, int c, int low, int high);
+    int seen_low, seen_high;
+    if (c < 0) model.ovf_count_bounds(seen_low, seen_high);
+    else model.occupancy_bounds(c, seen_low, seen_high);
+    expect_int({name, ", low"}, seen_low, low);
+    expect_int({name, ", high"}, seen_high, high);
+  endtask
+
+  function automatic bit [NUM_STATUS-1:0] status_of(int op, acl_key_t key, int acl_priority,
+                                                    int acl_result);
+    return model.allowed_status(command(op, key, acl_priority, acl_result));
+  endfunction
+
+  function automatic acl_key_t table_rule(int table_id, addr_t dst, int dst_len);
+    return dst_key(0, table_id, dst, dst_len);
+  endfunction
+
+  // Checker pools given to the answer functions in place of the model's own
+  task automatic check_given_pools();
+    acl_answer_t list[$];
+    acl_answer_t old_list[$];
+    acl_answer_t new_list[$];
+    checker_pool_t sport_pool, old_dport, new_dport, mixed_dport;
+    acl_search_t search;
+
+    model.clear_rules();
+    foreach (model.classes[c]) model.disable_class(c);
+    model.write_checker(POOL_DPORT, 1, RANGE_RESET);
+    model.write_checker(POOL_SPORT, 0, RANGE_RESET);
+    void'(model.insert(acl_rule(rule_key(0, 1, '0, 0, '0, 0, 6, SPEC_ANY, 0, SPEC_RANGE, 1), 30,
+                                5)));
+    void'(model.insert(acl_rule(dst_key(0, 1, '0, 0), 10, 2)));
+    void'(model.insert(acl_rule(rule_key(0, 1, '0, 0, '0, 0, 17, SPEC_RANGE, 0, SPEC_ANY, 0), 40,
+                                6)));
+    sport_pool = model.checkers[POOL_SPORT];
+    old_dport = pool_with(model.checkers[POOL_DPORT], 1, {16'd2047, 16'd1024});
+    new_dport = pool_with(model.checkers[POOL_DPORT], 1, {16'd6100, 16'd6000});
+    mixed_dport = pool_with(model.checkers[POOL_DPORT], 1, {16'd6100, 16'd1024});
+
+    model.answers_in(packet(0, 1, '0, '0, 6, 9, 1500, 1), sport_pool, old_dport, list);
+    expect_list("given pools: 1500 in 1024-2047", list, '{hit(5, 30)});
+    model.answers_in(packet(0, 1, '0, '0, 6, 9, 1500, 1), sport_pool, new_dport, list);
+    expect_list("given pools: 1500 outside 6000-6100", list, '{hit(2, 10)});
+    model.answers_in(packet(0, 1, '0, '0, 6, 9, 6050, 1), sport_pool, new_dport, list);
+    expect_list("given pools: 6050 in 6000-6100", list, '{hit(5, 30)});
+    model.answers_in(packet(0, 1, '0, '0, 6, 9, 3000, 1), sport_pool, old_dport, list);
+    expect_list("given pools: 3000 outside 1024-2047", list, '{hit(2, 10)});
+    model.answers_in(packet(0, 1, '0, '0, 6, 9, 3000, 1), sport_pool, mixed_dport, list);
+    expect_list("given pools: 3000 inside a mixed 1024-6100", list, '{hit(5, 30)});
+    model.answers(packet(0, 1, '0, '0, 6, 9, 1500, 1), list);
+    expect_list("own pools: checker 1 at its reset value", list, '{hit(2, 10)});
+    expect_int("own pools untouched", model.checkers[POOL_DPORT][1], RANGE_RESET);
+
+    // The old pools of a checker write given, not the model's own
+    search = packet(0, 1, '0, '0, 6, 9, 1500, 1);
+    model.checker_write_answers_in(search, sport_pool, old_dport, POOL_DPORT, 1,
+                                   {16'd6100, 16'd6000}, old_list, new_list);
+    expect_list("write given: 1500 old", old_list, '{hit(5, 30)});
+    expect_list("write given: 1500 new", new_list, '{hit(2, 10)});
+    search.dport = 6050;
+    model.checker_write_answers_in(search, sport_pool, old_dport, POOL_DPORT, 1,
+                                   {16'd6100, 16'd6000}, old_list, new_list);
+    expect_list("write given: 6050 old", old_list, '{hit(2, 10)});
+    expect_list("write given: 6050 new", new_list, '{hit(5, 30)});
+    search.dport = 3000;
+    model.checker_write_answers_in(search, sport_pool, old_dport, POOL_DPORT, 1,
+                                   {16'd6100, 16'd6000}, old_list, new_list);
+    expect_list("write given: 3000 old", old_list, '{hit(2, 10)});
+    expect_list("write given: 3000 new", new_list, '{hit(2, 10)});
+    expect_int("write given: own pools untouched", model.checkers[POOL_DPORT][1], RANGE_RESET);
+
+    // Source pool, checker 0
+    search = packet(0, 1, '0, '0, 17, 80, 9, 1);
+    model.answers_in(search, pool_with(sport_pool, 0, {16'd100, 16'd50}), old_dport, list);
+    expect_list("given source pool: 80 in 50-100", list, '{hit(6, 40)});
+    model.answers_in(search, sport_pool, old_dport, list);
+    expect_list("given source pool: reset checker", list, '{hit(2, 10)});
+    model.checker_write_answers_in(search, sport_pool, old_dport, POOL_SPORT, 0,
+                                   {16'd100, 16'd50}, old_list, new_list);
+    expect_list("source write: old", old_list, '{hit(2, 10)});
+    expect_list("source write: new", new_list, '{hit(6, 40)});
+    model.checker_write_answers_in(search, sport_pool, old_dport, POOL_DPORT, 0,
+                                   {16'd100, 16'd50}, old_list, new_list);
+    expect_list("destination write leaves the source rule: new", new_list, '{hit(2, 10)});
+
+    // Enable off and changing
+    model.en_state = 0;
+    model.answers_in(packet(0, 1, '0, '0, 6, 9, 1500, 1), sport_pool, old_dport, list);
+    expect_list("given pools, disabled", list, '{ACL_MISS});
+    model.en_state = 2;
+    model.answers_in(packet(0, 1, '0, '0, 6, 9, 1500, 1), sport_pool, old_dport, list);
+    expect_list("given pools, enable changing", list, '{hit(5, 30), ACL_MISS});
+    model.en_state = 1;
+
+    // One prefix of the commands in flight at a time
+    model.pending.push_back(command(OP_ACL_INS, rule_key(0, 1, top(1, 1), 1, '0, 0, 6, SPEC_ANY, 0,
+                                                          SPEC_RANGE, 1), 50, 8));
+    model.pending.push_back(command(OP_ACL_DEL, rule_key(0, 1, '0, 0, '0, 0, 6, SPEC_ANY, 0,
+                                                          SPEC_RANGE, 1), 0, 0));
+    search = packet(0, 1, top(3, 2), '0, 6, 9, 1500, 1);
+    model.answers_upto(search, 0, sport_pool, old_dport, list);
+    expect_list("prefix 0", list, '{hit(5, 30)});
+    model.answers_upto(search, 1, sport_pool, old_dport, list);
+    expect_list("prefix 1, insert done or full", list, '{hit(8, 50), hit(5, 30)});
+    model.answers_upto(search, 2, sport_pool, old_dport, list);
+    expect_list("prefix 2", list, '{hit(8, 50), hit(2, 10)});
+    model.answers_upto(search, 2, sport_pool, new_dport, list);
+    expect_list("prefix 2, new range", list, '{hit(2, 10)});
+    model.answers_in(search, sport_pool, old_dport, list);
+    expect_list("every prefix", list, '{hit(5, 30), hit(8, 50), hit(2, 10)});
+    search.dst = top(1, 2);
+    model.answers_upto(search, 1, sport_pool, old_dport, list);
+    expect_list("prefix 1, outside the new rule", list, '{hit(5, 30)});
+    model.pending.delete();
+  endtask
+
+  // Rule beats, register words and the ACL enable check
+  task automatic check_small_parts();
+    beat_t beat;
+    acl_rule_t list[$];
+    int no_banks[$];
+    int ports[2];
+
+    beat = '0;
+    beat[63:56] = 8'(V4_BITS);
+    beat[55:48] = 8'(V4_BITS);
+    expect_int("rule beat: lengths at the width", acl_rule_beat_ok(0, 0, beat), 1);
+    beat[63:56] = 8'(V4_BITS + 1);
+    expect_int("rule beat: destination above the width", acl_rule_beat_ok(0, 0, beat), 0);
+    expect_int("rule beat: IPv6 takes it where wider", acl_rule_beat_ok(1, 0, beat),
+               V4_BITS < V6_BITS);
+    beat[63:56] = 8'(V4_BITS);
+    beat[55:48] = 8'(V4_BITS + 1);
+    expect_int("rule beat: source above the width", acl_rule_beat_ok(0, 0, beat), 0);
+    beat[63:48] = {8'(V6_BITS), 8'(V6_BITS + 1)};
+    expect_int("rule beat: IPv6 source above the width", acl_rule_beat_ok(1, 0, beat), 0);
+    beat = '0;
+    expect_int("rule beat: last table", acl_rule_beat_ok(0, ACL_TABLES - 1, beat), 1);
+    expect_int("rule beat: table 2^ACL_ID_BITS", acl_rule_beat_ok(0, ACL_TABLES, beat), 0);
+    expect_int("rule beat: table 0xFFFF", acl_rule_beat_ok(0, 'hFFFF, beat), 0);
+    beat[37:36] = 2;
+    expect_int("rule beat: proto_kind 2", acl_rule_beat_ok(0, 0, beat), 0);
+    beat[37:36] = 3;
+    expect_int("rule beat: proto_kind 3", acl_rule_beat_ok(0, 0, beat), 0);
+    beat = '0;
+    beat[35:34] = 3;
+    expect_int("rule beat: dport kind 3", acl_rule_beat_ok(0, 0, beat), 0);
+    beat = '0;
+    beat[33:32] = 3;
+    expect_int("rule beat: sport kind 3", acl_rule_beat_ok(0, 0, beat), 0);
+    ports = '{RANGE_CHECKERS - 1, RANGE_CHECKERS};
+    foreach (ports[i]) begin
+      beat = '0;
+      beat[35:34] = SPEC_RANGE;
+      beat[31:16] = 16'(ports[i]);
+      expect_int($sformatf("rule beat: dport checker %0d", ports[i]),
+                 acl_rule_beat_ok(0, 0, beat), i == 0);
+      beat = '0;
+      beat[33:32] = SPEC_RANGE;
+      beat[15:0] = 16'(ports[i]);
+      expect_int($sformatf("rule beat: sport checker %0d", ports[i]),
+                 acl_rule_beat_ok(0, 0, beat), i == 0);
+    end
+    beat = '0;
+    beat[35:34] = SPEC_RANGE;
+    beat[31:16] = 16'hFFFF;
+    expect_int("rule beat: dport checker 0xFFFF", acl_rule_beat_ok(0, 0, beat), 0);
+    beat = 64'h0000_FFFF_FFFF_FFFF;
+    beat[39:32] = 8'hC0;
+    expect_int("rule beat: values of any specs and bits 39 and 38", acl_rule_beat_ok(0, 0, beat),
+               1);
+    beat[35:34] = SPEC_EXACT;
+    beat[33:32] = SPEC_EXACT;
+    expect_int("rule beat: exact port 0xFFFF", acl_rule_beat_ok(0, 0, beat), 1);
+
+    // Register words and STATUS[19:16]
+    foreach (model.classes[c]) model.disable_class(c);
+    model.set_class(2, FAMILY_V6, 3, 7, 2, 8, 1, 1, 0, '{1});
+    expect_int("ACL_CFG", model.acl_cfg_word(2), 'h8000_0007);
+    expect_int("ACL_LEN", model.acl_len_word(2), 'h0802_0703);
+    expect_int("ACL_CFG of a disabled class", model.acl_cfg_word(1), 0);
+    expect_int("warn bit of a one-bank class", model.acl_warn_bits(), 'b0100);
+    expect_int("BANK_OWNER word", model.bank_owner_word(1), 'h8000_000A);
+    expect_int("BANK_OWNER of no ACL class", model.bank_owner_word(0), 0);
+    model.set_class(0, FAMILY_V4, 0, 8, 0, 8, 0, 0, 1, '{0});
+    expect_int("ACL_CFG, IPv4 exact_sport", model.acl_cfg_word(0), 'h8000_0008);
+    expect_int("two warn bits", model.acl_warn_bits(), 'b0101);
+    expect_int("good layout", model.acl_enable_ok(), 1);
+`ifndef WTN_REDUCED
+    model.set_class(3, FAMILY_V4, 24, 32, 0, 32, 0, 0, 0, '{12, 13, 14, 15});
+    expect_int("four banks clear the warn bit", model.acl_warn_bits(), 'b0101);
+    model.set_class(3, FAMILY_V6, 32, 128, 0, 128, 0, 0, 0, '{12, 13, 14, 15});
+    expect_int("IPv6 destination /32 to /128", model.acl_enable_ok(), 1);
+    model.set_class(3, FAMILY_V6, 1, 128, 65, 128, 0, 0, 0, '{12, 13, 14, 15});
+    expect_int("IPv6 admitting no shape", model.acl_enable_ok(), 0);
+    model.set_class(3, FAMILY_V6, 0, 128, 128, 128, 0, 0, 0, '{12, 13, 14, 15});
+    expect_int("IPv6 source /128 only", model.acl_enable_ok(), 1);
+    model.set_class(3, FAMILY_V6, 64, 128, 64, 128, 0, 0, 0, '{12, 13, 14, 15});
+    expect_int("IPv6 both /64", model.acl_enable_ok(), 1);
+    model.set_class(3, FAMILY_V4, 0, 33, 0, 32, 0, 0, 0, '{12, 13, 14, 15});
+    expect_int("dst_max 33", model.acl_enable_ok(), 0);
+    model.set_class(3, FAMILY_V4, 0, 32, 0, 33, 0, 0, 0, '{12, 13, 14, 15});
+    expect_int("src_max 33", model.acl_enable_ok(), 0);
+`else
+    model.set_class(3, FAMILY_V6, 1, 8, 5, 8, 0, 0, 0, '{0});
+    expect_int("IPv6 admitting no shape", model.acl_enable_ok(), 0);
+    model.set_class(3, FAMILY_V6, 0, 8, 8, 8, 0, 0, 0, '{0});
+    expect_int("IPv6 source /8 only", model.acl_enable_ok(), 1);
+    model.set_class(3, FAMILY_V6, 4, 8, 4, 8, 0, 0, 0, '{0});
+    expect_int("IPv6 both /4", model.acl_enable_ok(), 1);
+    model.set_class(3, FAMILY_V4, 0, 9, 0, 8, 0, 0, 0, '{0});
+    expect_int("dst_max 9", model.acl_enable_ok(), 0);
+    model.set_class(3, FAMILY_V4, 0, 8, 0, 9, 0, 0, 0, '{0});
+    expect_int("src_max 9", model.acl_enable_ok(), 0);
+`endif
+    model.set_class(3, FAMILY_V4, 5, 4, 0, 8, 0, 0, 0, '{0});
+    expect_int("dst_min above dst_max", model.acl_enable_ok(), 0);
+    model.set_class(3, FAMILY_V4, 0, 8, 5, 4, 0, 0, 0, '{0});
+    expect_int("src_min above src_max", model.acl_enable_ok(), 0);
+    model.set_class(3, FAMILY_V4, 0, 8, 0, 8, 0, 0, 0, no_banks);
+    expect_int("enabled class with no bank", model.acl_enable_ok(), 0);
+    model.disable_class(3);
+    expect_int("layout good again", model.acl_enable_ok(), 1);
+    model.classes[3].banks.push_back(1);
+    expect_int("bank of a disabled class", model.acl_enable_ok(), 0);
+    model.disable_class(3);
+
+    // Rules certainly in the ACL overflow store: no class, and recorded
+    // entries come later
+    foreach (model.classes[c]) model.disable_class(c);
+    model.set_class(0, FAMILY_V4, 0, V4_BITS, 0, V4_BITS, 0, 0, 0, '{0});
+    model.clear_rules();
+    void'(model.insert(acl_rule(dst_key(1, 2, top(1, 1), 1), 3, 4)));
+    void'(model.insert(acl_rule(dst_key(0, 2, top(1, 1), 1), 5, 6)));
+    model.ovf_certain(list);
+    expect_int("certain ACL overflow rules", list.size(), 1);
+    checks++;
+    if (list.size() != 1 || list[0] != acl_rule(dst_key(1, 2, top(1, 1), 1), 3, 4))
+      fail("the IPv6 rule with no class is the certain ACL overflow rule");
+    foreach (model.classes[c]) model.disable_class(c);
+    model.clear_rules();
+  endtask
+
+  // Sets and ACL overflow entries written with WRITE_SLOT
+  task automatic check_written_sets();
+    acl_key_t a, other, foreign;
+    acl_row_t row;
+    acl_row_t empty;
+    acl_search_t covered, uncovered;
+    acl_answer_t row_answers[$];
+    int sa0, sa1;
+
+    foreach (empty[w]) empty[w] = '0;
+    foreach (model.classes[c]) model.disable_class(c);
+    model.clear_rules();
+    expect_int("committed-rule view until a set is written", model.stored_view, 0);
+    model.set_class(0, FAMILY_V4, 0, V4_BITS, 0, V4_BITS, 0, 0, 0, '{0, 1});
+    a = dst_key(0, 1, top('hA, 4), 4);
+    sa0 = int'(model.rule_set(0, a, 0));
+    sa1 = int'(model.rule_set(0, a, 1));
+    covered = packet(0, 1, top('hA5, 8), top('h33, 8), 6, 1, 2, 1);
+    uncovered = packet(0, 1, top('h55, 8), top('h33, 8), 6, 1, 2, 1);
+
+    // A rule written way by way into its candidate set in bank 0
+    row = acl_row(acl_rule(a, 20, 3));
+    model.write_way(0, sa0, 0, row[0]);
+    expect_int("stored-row view after a write", model.stored_view, 1);
+    expect_int("one way written", model.row_state(0, sa0), ROW_OTHER);
+    expect_search("a partial rule matches nothing", covered, '{ACL_MISS});
+    expect_bounds("ACL_OCC after one way", 0, 1, 1);
+    for (int w = 1; w < WAYS; w++) model.write_way(0, sa0, w, row[w]);
+    expect_int("every way written", model.row_state(0, sa0), ROW_RULE);
+    expect_search("written rule", covered, '{hit(3, 20)});
+    expect_search("written rule, outside its prefix", uncovered, '{ACL_MISS});
+    expect_bounds("ACL_OCC after the rule", 0, WAYS, WAYS);
+    expect_int("no committed rule", model.rules.num(), 0);
+    expect_mask("ACL_INSERT of the written rule", status_of(OP_ACL_INS, a, 1, 1), 1 << ST_EXISTS);
+    expect_int("ACL_INSERT of the written rule, applied", model.insert(acl_rule(a, 1, 1)),
+               ST_EXISTS);
+
+    // Copies in bank 1, in the ACL overflow store and in a set that is not a candidate
+    model.write_row(1, sa1, acl_row(acl_rule(a, 25, 4)));
+    expect_search("copy in bank 1 with the higher priority", covered, '{hit(4, 25)});
+    model.write_ovf_entry(0, 1, acl_rule(a, 22, 6));
+    expect_bounds("ACL_OVF_COUNT with one written entry", -1, 1, 1);
+    expect_search("copy in the ACL overflow store", covered, '{hit(4, 25)});
+    model.write_row(0, sa0 ^ 1, acl_row(acl_rule(a, 50, 1)));
+    expect_search("a misplaced copy is not read", covered, '{hit(4, 25)});
+    expect_bounds("ACL_OCC with three sets", 0, 3 * WAYS, 3 * WAYS);
+
+    // ACL_MODIFY rewrites every copy it finds
+    expect_mask("ACL_MODIFY of the copies", status_of(OP_ACL_MOD, a, 7, 9), 1 << ST_OK);
+    model.apply(command(OP_ACL_MOD, a, 7, 9), ST_OK);
+    expect_search("every found copy modified", covered, '{hit(9, 7)});
+    checks++;
+    if (model.slot_rows[model.row_index(1, sa1)] != acl_row(acl_rule(a, 7, 9)) ||
+        model.slot_rows[model.row_index(0, sa0)] != acl_row(acl_rule(a, 7, 9)) ||
+        model.ovf_slots[0] != acl_rule(a, 7, 9))
+      fail("ACL_MODIFY of both sets and the ACL overflow entry");
+    checks++;
+    if (model.slot_rows[model.row_index(0, sa0 ^ 1)] != acl_row(acl_rule(a, 50, 1)))
+      fail("ACL_MODIFY touched the misplaced copy");
+
+    // A command in flight acts on the copies it finds
+    model.pending.push_back(command(OP_ACL_MOD, a, 8, 10));
+    model.pending.push_back(command(OP_ACL_DEL, a, 0, 0));
+    model.pending.push_back(command(OP_ACL_INS, a, 11, 11));
+    model.answers(covered, row_answers);
+    expect_list("modify, delete and insert in flight", row_answers,
+                '{hit(9, 7), hit(10, 8), ACL_MISS, hit(11, 11)});
+    model.pending.delete();
+
+    // ACL_DELETE removes every copy it finds and leaves the misplaced one
+    expect_mask("ACL_DELETE of the copies", status_of(OP_ACL_DEL, a, 0, 0), 1 << ST_OK);
+    model.apply(command(OP_ACL_DEL, a, 0, 0), ST_OK);
+    expect_search("every found copy deleted", covered, '{ACL_MISS});
+    expect_int("bank 0 set free", model.row_state(0, sa0), ROW_FREE);
+    expect_int("bank 1 set free", model.row_state(1, sa1), ROW_FREE);
+    expect_int("misplaced copy kept", model.row_state(0, sa0 ^ 1), ROW_RULE);
+    expect_bounds("ACL_OVF_COUNT after the delete", -1, 0, 0);
+    expect_bounds("ACL_OCC after the delete", 0, WAYS, WAYS);
+    expect_int("misplaced copy is not present", model.present(a), 0);
+    expect_mask("ACL_DELETE again", status_of(OP_ACL_DEL, a, 0, 0), 1 << ST_NOT_FOUND);
+    expect_mask("ACL_MODIFY after the delete", status_of(OP_ACL_MOD, a, 0, 0),
+                1 << ST_NOT_FOUND);
+
+    // With the ACL overflow store full, the sets decide. The misplaced copy
+    // lies uncovered the candidate sets, and no insert has run to move it.
+    for (int e = 0; e < ACL_OVF_DEPTH; e++)
+      model.write_ovf_entry(e, 1, acl_rule(dst_key(0, 3, top(e, 8), 8), 1, 1));
+    expect_bounds("ACL_OVF_COUNT full of written entries", -1, ACL_OVF_DEPTH, ACL_OVF_DEPTH);
+    expect_mask("both candidate sets free", status_of(OP_ACL_INS, a, 1, 1), 1 << ST_OK);
+    model.write_way(1, sa1, 0, row[0]);
+    expect_mask("bank 1 candidate partly written", status_of(OP_ACL_INS, a, 1, 1), 1 << ST_OK);
+    foreign = dst_key(1, 1, top('hA, 4), 4);
+    model.write_row(0, sa0, acl_row(acl_rule(foreign, 1, 1)));
+    expect_int("an IPv6 rule in an IPv4 bank is a rule", model.row_state(0, sa0), ROW_RULE);
+    expect_int("and not of the class", model.stored_rules(0), 1);
+    expect_mask("both candidate sets held for good", status_of(OP_ACL_INS, a, 1, 1),
+                1 << ST_FULL);
+    other = dst_key(0, 1, top('h5, 4), 4);
+    model.write_row(1, sa1, acl_row(acl_rule(other, 2, 2)));
+    expect_int("two rules of the class", model.stored_rules(0), 2);
+    expect_mask("a rule of the class that can only move between the candidates",
+                status_of(OP_ACL_INS, a, 1, 1), 1 << ST_FULL);
+    model.write_row(0, sa0, empty);
+    expect_int("written empty", model.row_state(0, sa0), ROW_FREE);
+    expect_mask("bank 0 candidate free", status_of(OP_ACL_INS, a, 1, 1), 1 << ST_OK);
+    model.apply(command(OP_ACL_INS, a, 12, 12), ST_OK);
+    expect_search("inserted beside the written rule", covered, '{hit(12, 12)});
+    expect_mask("two rules on two candidate sets",
+                status_of(OP_ACL_INS, dst_key(0, 1, top('h3, 4), 4), 1, 1), 1 << ST_FULL);
+    expect_bounds("ACL_OCC, one rule placed by the insert", 0, 3 * WAYS, 3 * WAYS);
+
+    // FLUSH_ACL empties every set holding a rule of the table, wherever it
+    // is, and leaves sets that are not rules
+    model.write_way(1, sa1 ^ 1, 0, row[0]);
+    model.write_ovf_entry(1, 1, acl_rule(dst_key(0, 1, top(1, 1), 1), 1, 1));
+    model.write_row(0, sa0 ^ 2, acl_row(acl_rule(dst_key(0, 2, '0, 0), 1, 1)));
+    model.apply(command(OP_ACL_FLUSH, dst_key(0, 1, '0, 0), 0, 0), ST_OK);
+    expect_int("rule of another table left", model.row_state(0, sa0 ^ 2), ROW_RULE);
+    expect_int("flushed: misplaced copy", model.row_state(0, sa0 ^ 1), ROW_FREE);
+    expect_int("flushed: written rule", model.row_state(1, sa1), ROW_FREE);
+    expect_int("partial set of the table left", model.row_state(1, sa1 ^ 1), ROW_OTHER);
+    expect_int("flushed: rule placed by the insert", model.rules.num(), 0);
+    expect_bounds("ACL_OVF_COUNT after the flush", -1, ACL_OVF_DEPTH - 1, ACL_OVF_DEPTH - 1);
+    expect_bounds("ACL_OCC after the flush", 0, WAYS + 1, WAYS + 1);
+    expect_search("table flushed", covered, '{ACL_MISS});
+
+    // A copy in a bank of another class is read by a search but not found by
+    // commands: P belongs to class 0 (bank 0), and its copy sits in bank 1,
+    // owned by class 1, in the set that the search reads there
+    begin
+      acl_key_t p;
+      acl_search_t search;
+      acl_answer_t list[$];
+      int rows[$];
+      int sp0;
+      model.clear_rules();
+      model.set_class(0, FAMILY_V4, 0, V4_BITS, 0, V4_BITS, 0, 0, 0, '{0});
+      model.set_class(1, FAMILY_V4, 0, V4_BITS, 0, V4_BITS, 1, 0, 0, '{1});
+      p = dst_key(0, 1, top('hA, 4), 4);
+      sp0 = int'(model.rule_set(0, p, 0));
+      search = packet(0, 1, top('hA5, 8), '0, 6, 1, 2, 1);
+      model.search_rows(search, rows);
+      expect_int("search reads a set of each class", rows.size(), 2);
+      expect_int("the set of class 1 is in bank 1", rows[1] / SETS, 1);
+      model.write_row(0, sp0, acl_row(acl_rule(p, 20, 3)));
+      model.write_row(1, rows[1] % SETS, acl_row(acl_rule(p, 25, 4)));
+      expect_search("both copies read", search, '{hit(4, 25)});
+      model.write_row(1, rows[1] % SETS, acl_row(acl_rule(p, 15, 5)));
+      expect_search("both copies read, the found one higher", search, '{hit(3, 20)});
+      model.pending.push_back(command(OP_ACL_DEL, p, 0, 0));
+      model.answers(search, list);
+      expect_list("delete in flight leaves the copy of class 1", list,
+                  '{hit(3, 20), hit(5, 15)});
+      model.pending.delete();
+      model.pending.push_back(command(OP_ACL_MOD, p, 10, 9));
+      model.answers(search, list);
+      expect_list("modify in flight leaves the copy of class 1", list,
+                  '{hit(3, 20), hit(5, 15)});
+      model.pending.delete();
+      model.load_row(1, rows[1] % SETS, acl_row(acl_rule(p, 15, 5)));
+      expect_int("loading the copy of class 1 takes nothing", model.present(p), 1);
+      model.apply(command(OP_ACL_DEL, p, 0, 0), ST_OK);
+      expect_search("after the delete", search, '{hit(5, 15)});
+      expect_int("the copy of class 1 is not found", model.present(p), 0);
+      model.disable_class(1);
+    end
+
+`ifdef WTN_REDUCED
+    // The table field has 8 bits, so upper bits set match no search of a
+    // 2-bit table id and are not that table's for the flush
+    begin
+      acl_stored_t stored;
+      stored = acl_stored(acl_rule(dst_key(0, 1, '0, 0), 5, 5));
+      stored.table_field = 8'h05;
+      model.write_row(0, sa0, acl_stored_row(stored));
+      expect_search("table field 0x05 against table 1", covered, '{ACL_MISS});
+      expect_int("table field 0x05 not found", model.present(dst_key(0, 1, '0, 0)), 0);
+      model.apply(command(OP_ACL_FLUSH, dst_key(0, 1, '0, 0), 0, 0), ST_OK);
+      expect_int("table field 0x05 not flushed with table 1", model.row_state(0, sa0),
+                 ROW_RULE);
+    end
+`endif
+    foreach (model.classes[c]) model.disable_class(c);
+    model.clear_rules();
+  endtask
+
+  // Stored rules compared as they stand
+  task automatic check_rules_as_they_stand();
+    acl_key_t b;
+    acl_stored_t stored;
+    acl_search_t host, search, six;
+    acl_answer_t list[$];
+    int rows[$];
+    int other_rows[$];
+    int sb, proto;
+
+    model.clear_rules();
+    model.set_class(0, FAMILY_V4, 0, V4_BITS, 0, V4_BITS, 0, 0, 0, '{0, 1});
+    model.write_checker(POOL_DPORT, 1, {16'd100, 16'd0});
+    b = rule_key(0, 2, top('hC, 4), 4, '0, 0, 6, SPEC_ANY, 0, SPEC_RANGE, 1);
+    sb = int'(model.rule_set(0, b, 0));
+    model.write_row(0, sb, acl_row(acl_rule(b, 40, 5)));
+    host = packet(0, 2, top('hC2, 8) | top(1, V4_BITS), '0, 6, 1, 50, 1);
+    expect_search("stored as ACL_INSERT stores it", host, '{hit(5, 40)});
+    expect_int("and found", model.present(b), 1);
+
+    // Destination length above the stored width compares every stored bit
+    stored = acl_stored(acl_rule(b, 40, 5));
+    stored.dst_len = 8'(V4_BITS + 8);
+    stored.dst = top('hC2, 8) | top(1, V4_BITS);
+    model.write_row(0, sb, acl_stored_row(stored));
+    expect_search("length above the width, every bit equal", host, '{hit(5, 40)});
+    search = host;
+    search.dst = top('hC2, 8);
+    expect_search("length above the width, last bit differs", search, '{ACL_MISS});
+    expect_int("a length above the width is not found", model.present(b), 0);
+
+    // The stored checker number against the pools
+    search = host;
+    search.dport = 150;
+    expect_search("stored range, port outside", search, '{ACL_MISS});
+    model.answers_in(host, model.checkers[POOL_SPORT],
+                     pool_with(model.checkers[POOL_DPORT], 1, {16'd200, 16'd100}), list);
+    expect_list("stored range with a given pool", list, '{ACL_MISS});
+    model.answers_in(search, model.checkers[POOL_SPORT],
+                     pool_with(model.checkers[POOL_DPORT], 1, {16'd200, 16'd100}), list);
+    expect_list("stored range with a given pool, port inside", list, '{hit(5, 40)});
+
+    // Kind codes not listed and checker numbers out of range match nothing
+    stored.proto_kind = 2;
+    model.write_row(0, sb, acl_stored_row(stored));
+    expect_search("protocol kind 2", host, '{ACL_MISS});
+    stored.proto_kind = SPEC_EXACT;
+    stored.dport_kind = 3;
+    model.write_row(0, sb, acl_stored_row(stored));
+    expect_search("dport kind 3", host, '{ACL_MISS});
+    stored.dport_kind = SPEC_RANGE;
+    stored.dport = 16'(RANGE_CHECKERS);
+    model.write_row(0, sb, acl_stored_row(stored));
+    expect_search("checker number RANGE_CHECKERS", host, '{ACL_MISS});
+    stored.dport = 1;
+    stored.sport_kind = 3;
+    model.write_row(0, sb, acl_stored_row(stored));
+    expect_search("sport kind 3", host, '{ACL_MISS});
+    stored.sport_kind = SPEC_RANGE;
+    stored.sport = 16'(RANGE_CHECKERS);
+    model.write_row(0, sb, acl_stored_row(stored));
+    expect_search("sport checker number RANGE_CHECKERS", host, '{ACL_MISS});
+    stored.sport_kind = SPEC_ANY;
+    stored.sport = 0;
+    model.write_row(0, sb, acl_stored_row(stored));
+    expect_search("every field listed again", host, '{hit(5, 40)});
+
+    // Bits that an identity holds at 0 are compared as stored but keep
+    // commands from finding the rule
+    stored = acl_stored(acl_rule(b, 40, 5));
+    stored.src_len = 0;
+    stored.src = top(1, 1);
+    model.write_row(0, sb, acl_stored_row(stored));
+    expect_search("source bits past a length of 0", host, '{hit(5, 40)});
+    expect_int("source bits past the length are not found", model.present(b), 0);
+    expect_mask("so ACL_INSERT adds the rule", status_of(OP_ACL_INS, b, 1, 1), 1 << ST_OK);
+    stored = acl_stored(acl_rule(b, 40, 5));
+    stored.proto_kind = SPEC_ANY;
+    model.write_row(0, sb, acl_stored_row(stored));
+    search = host;
+    search.proto = 17;
+    expect_search("protocol any with a value", search, '{hit(5, 40)});
+    b.proto_exact = 0;
+    expect_int("a value in a spec of kind any is not found", model.present(b), 0);
+
+    // The class's flags are not checked: a rule with protocol any in a class
+    // fixing the protocol, matched by the searches that read its set
+    model.set_class(0, FAMILY_V4, 0, V4_BITS, 0, V4_BITS, 1, 0, 0, '{0, 1});
+    model.clear_rules();
+    search = packet(0, 2, top('h11, 8), '0, 6, 1, 2, 1);
+    model.search_rows(search, rows);
+    expect_int("an IPv4 search reads two sets", rows.size(), 2);
+    model.write_row(rows[0] / SETS, rows[0] % SETS, acl_row(acl_rule(dst_key(0, 2, '0, 0), 33, 1)));
+    expect_search("protocol any in a class with exact_proto", search, '{hit(1, 33)});
+    expect_int("no class takes it, so it is not found", model.present(dst_key(0, 2, '0, 0)), 0);
+    proto = 7;
+    do begin
+      search.proto = 8'(proto);
+      model.search_rows(search, other_rows);
+      proto++;
+    end while (other_rows[0] == rows[0]);
+    expect_search("another protocol reads another set", search, '{ACL_MISS});
+
+    // Nor are its ranges: a destination of any length in a class from /4
+    model.set_class(0, FAMILY_V4, 4, V4_BITS, 0, V4_BITS, 0, 0, 0, '{0, 1});
+    model.clear_rules();
+    search = packet(0, 2, top('hA5, 8), '0, 6, 1, 2, 1);
+    model.search_rows(search, rows);
+    model.write_row(rows[1] / SETS, rows[1] % SETS, acl_row(acl_rule(dst_key(0, 2, '0, 0), 34, 2)));
+    expect_search("a /0 rule in a class from /4", search, '{hit(2, 34)});
+    proto = 1;
+    do begin
+      search.dst = top(proto, 4);
+      model.search_rows(search, other_rows);
+      proto++;
+    end while (other_rows[1] == rows[1]);
+    expect_search("another /4 reads another set", search, '{ACL_MISS});
+
+    // The family comes from the type
+    model.set_class(0, FAMILY_V4, 0, V4_BITS, 0, V4_BITS, 0, 0, 0, '{0});
+    model.set_class(1, FAMILY_V6, 0, V6_BITS, 0, V6_BITS, 0, 0, 0, '{1});
+    model.clear_rules();
+    six = packet(1, 2, top('hA5, 8), top('h5A, 8), 6, 1, 2, 1);
+    model.search_rows(six, rows);
+    expect_int("an IPv6 search reads one set", rows.size(), 1);
+    expect_int("in bank 1", rows[0] / SETS, 1);
+    model.write_row(1, rows[0] % SETS, acl_row(acl_rule(dst_key(0, 2, '0, 0), 60, 1)));
+    expect_search("type 1 in an IPv6 bank", six, '{ACL_MISS});
+    model.write_row(1, rows[0] % SETS, acl_row(acl_rule(dst_key(1, 2, top('hA, 4), 4), 61, 2)));
+    expect_search("type 2 in an IPv6 bank", six, '{hit(2, 61)});
+
+    // Type 3 leaves the source out and type 4 the destination, whatever
+    // their stored length and prefix
+    stored = acl_stored(acl_rule(dst_key(1, 2, top('hA5, 8), V6_HALF + 4), 62, 3));
+    expect_int("destination longer than half is type 3", stored.shape, 3);
+    stored.src_len = 8;
+    stored.src = top('hFF, 8);
+    model.write_row(1, rows[0] % SETS, acl_stored_row(stored));
+    expect_search("type 3 with a source", six, '{hit(3, 62)});
+    search = six;
+    search.dst = top('hA4, 8);
+    expect_search("type 3 checks its destination", search, '{ACL_MISS});
+    stored = acl_stored(acl_rule(rule_key(1, 2, '0, 0, top('h5A, 8), V6_HALF + 4, ANY, SPEC_ANY,
+                                          0, SPEC_ANY, 0), 63, 4));
+    expect_int("source longer than half is type 4", stored.shape, 4);
+    stored.dst_len = 8;
+    stored.dst = top('h11, 8);
+    model.write_row(1, rows[0] % SETS, acl_stored_row(stored));
+    expect_search("type 4 with a destination", six, '{hit(4, 63)});
+    foreach (model.classes[c]) model.disable_class(c);
+    model.clear_rules();
+  endtask
+
+  // Faulty ways: the error flag, rules ignored and sets not free
+  task automatic check_faulty_ways();
+    acl_key_t e, g, h, k, j;
+    acl_row_t empty;
+    acl_row_t row;
+    acl_search_t covered, uncovered, six, search;
+    int se, sg1, sj;
+
+    foreach (empty[w]) empty[w] = '0;
+    model.clear_rules();
+    model.set_class(0, FAMILY_V4, 0, V4_BITS, 0, V4_BITS, 0, 0, 0, '{0});
+    e = dst_key(0, 3, top(1, 1), 1);
+    se = int'(model.rule_set(0, e, 0));
+    covered = packet(0, 3, top('h9, 4), '0, 6, 1, 2, 1);
+    uncovered = packet(0, 3, top('h1, 4), '0, 6, 1, 2, 1);
+    six = packet(1, 3, top('h9, 4), '0, 6, 1, 2, 1);
+    model.write_row(0, se, acl_row(acl_rule(e, 30, 7)));
+    model.write_ovf_entry(0, 1, acl_rule(dst_key(0, 3, '0, 0), 10, 2));
+    expect_search("clean set", covered, '{hit(7, 30)});
+    expect_error("clean set", covered, ACL_ERROR_NEVER);
+
+    // A correctable way: the rule still matches and every search of the set is flagged
+    model.set_way_fault(0, se, WAYS - 1, WAY_CORRECTABLE);
+    expect_search("correctable way", covered, '{hit(7, 30)});
+    expect_error("correctable way", covered, ACL_ERROR_MUST);
+    expect_search("correctable way, other rule", uncovered, '{hit(2, 10)});
+    expect_error("correctable way, other rule", uncovered, ACL_ERROR_MUST);
+    expect_error("IPv6 search reads no ACL bank", six, ACL_ERROR_NEVER);
+    expect_mask("correctable way, rule found", status_of(OP_ACL_MOD, e, 1, 1), 1 << ST_OK);
+    model.en_state = 2;
+    expect_error("correctable way, enable changing", covered, ACL_ERROR_EITHER);
+    model.en_state = 0;
+    expect_error("correctable way, disabled", covered, ACL_ERROR_NEVER);
+    model.en_state = 1;
+    model.set_way_fault(0, se, WAYS - 1, WAY_REPAIRING);
+    expect_error("repair in flight", covered, ACL_ERROR_EITHER);
+    model.set_way_fault(0, se, WAYS - 1, WAY_CLEAN);
+    expect_error("repaired", covered, ACL_ERROR_NEVER);
+    model.set_way_fault(0, se, 0, WAY_CORRECTABLE);
+    model.apply(command(OP_ACL_MOD, e, 31, 8), ST_OK);
+    expect_search("modified over a correctable way", covered, '{hit(8, 31)});
+    expect_error("the modify rewrote the set", covered, ACL_ERROR_NEVER);
+    checks++;
+    if (!model.error_ok(ACL_ERROR_EITHER, 0) || !model.error_ok(ACL_ERROR_EITHER, 1) ||
+        !model.error_ok(ACL_ERROR_MUST, 1) || model.error_ok(ACL_ERROR_MUST, 0) ||
+        !model.error_ok(ACL_ERROR_NEVER, 0) || model.error_ok(ACL_ERROR_NEVER, 1))
+      fail("error_ok");
+
+    // Uncorrectable ways: the rule is ignored and absent, and stays in place
+    model.set_way_fault(0, se, 0, WAY_UNCORRECTABLE);
+    model.set_way_fault(0, se, WAYS - 1, WAY_UNCORRECTABLE);
+    expect_search("uncorrectable way", covered, '{hit(2, 10)});
+    expect_error("uncorrectable way", covered, ACL_ERROR_MUST);
+    expect_int("neither free nor a rule", model.row_state(0, se), ROW_OTHER);
+    expect_int("not counted as a rule", model.stored_rules(0), 0);
+    expect_int("absent", model.present(e), 0);
+    expect_mask("ACL_DELETE", status_of(OP_ACL_DEL, e, 0, 0), 1 << ST_NOT_FOUND);
+    expect_mask("ACL_MODIFY", status_of(OP_ACL_MOD, e, 1, 1), 1 << ST_NOT_FOUND);
+    expect_mask("ACL_INSERT", status_of(OP_ACL_INS, e, 1, 1), 1 << ST_OK);
+    expect_int("degraded: the rule left", model.degraded_ok(covered, hit(2, 10)), 1);
+    expect_int("degraded: the ignored rule", model.degraded_ok(covered, hit(8, 31)), 0);
+    model.apply(command(OP_ACL_FLUSH, dst_key(0, 3, '0, 0), 0, 0), ST_OK);
+    expect_int("left by FLUSH_ACL", model.row_state(0, se), ROW_OTHER);
+    expect_search("after FLUSH_ACL", covered, '{ACL_MISS});
+    expect_error("after FLUSH_ACL", covered, ACL_ERROR_MUST);
+    expect_bounds("ACL_OCC counts the ways as written", 0, WAYS, WAYS);
+
+    // Not free until every way is written empty
+    for (int i = 0; i < ACL_OVF_DEPTH; i++)
+      model.write_ovf_entry(i, 1, acl_rule(dst_key(0, 0, top(i, 8), 8), 1, 1));
+    g = dst_key(0, 3, top(0, 1), 1);
+    expect_mask("only candidate uncorrectable", status_of(OP_ACL_INS, g, 1, 1), 1 << ST_FULL);
+    model.write_way(0, se, 0, '0);
+`ifndef WTN_REDUCED
+    expect_int("way 0 written empty", model.row_state(0, se), ROW_OTHER);
+    expect_mask("way 0 written empty", status_of(OP_ACL_INS, g, 1, 1), 1 << ST_FULL);
+    expect_error("way 0 written empty", covered, ACL_ERROR_MUST);
+    for (int w = 1; w < WAYS - 1; w++) model.write_way(0, se, w, '0);
+    expect_int("one valid way left", model.row_state(0, se), ROW_OTHER);
+`endif
+    expect_error("last way still uncorrectable", covered, ACL_ERROR_MUST);
+    expect_mask("last way still uncorrectable", status_of(OP_ACL_INS, g, 1, 1), 1 << ST_FULL);
+    model.write_way(0, se, WAYS - 1, '0);
+    expect_int("every way written empty", model.row_state(0, se), ROW_FREE);
+    expect_error("every way written empty", covered, ACL_ERROR_NEVER);
+    expect_mask("every way written empty", status_of(OP_ACL_INS, g, 1, 1), 1 << ST_OK);
+    model.set_way_fault(0, se, 1, WAY_UNCORRECTABLE);
+    expect_int("uncorrectable way of an empty set", model.row_state(0, se), ROW_OTHER);
+    expect_mask("uncorrectable way of an empty set", status_of(OP_ACL_INS, g, 1, 1),
+                1 << ST_FULL);
+    model.set_way_fault(0, se, 1, WAY_CORRECTABLE);
+    expect_int("correctable way of an empty set", model.row_state(0, se), ROW_FREE);
+    expect_mask("correctable way of an empty set", status_of(OP_ACL_INS, g, 1, 1), 1 << ST_OK);
+    model.write_way(0, se, 1, '0);
+
+    // A partial rule takes the set, and a written rule of the class too,
+    // unless another bank has room
+    row = acl_row(acl_rule(g, 1, 1));
+    model.write_way(0, se, 0, row[0]);
+    expect_int("partial rule not counted", model.stored_rules(0), 0);
+    expect_mask("partial rule in the only candidate", status_of(OP_ACL_INS, g, 1, 1),
+                1 << ST_FULL);
+    h = dst_key(0, 3, top(3, 2), 2);
+    model.write_row(0, se, acl_row(acl_rule(h, 1, 1)));
+    expect_int("written rule counted", model.stored_rules(0), 1);
+    expect_mask("written rule in the only candidate", status_of(OP_ACL_INS, g, 1, 1),
+                1 << ST_FULL);
+    model.set_class(0, FAMILY_V4, 0, V4_BITS, 0, V4_BITS, 0, 0, 0, '{0, 1});
+    sg1 = int'(model.rule_set(0, g, 1));
+    expect_mask("a second bank", status_of(OP_ACL_INS, g, 1, 1), 1 << ST_OK);
+
+    // An insert may rewrite a free set with a correctable way
+    search = packet(0, 3, top(0, 4), '0, 6, 1, 2, 1);
+    model.set_way_fault(1, sg1, 0, WAY_CORRECTABLE);
+    expect_error("correctable way of a free candidate", search, ACL_ERROR_MUST);
+    model.apply(command(OP_ACL_INS, g, 5, 5), ST_OK);
+    expect_error("after an insert of the class", search, ACL_ERROR_EITHER);
+    expect_search("inserted", search, '{hit(5, 5)});
+    k = dst_key(0, 3, top(2, 2), 2);
+    expect_mask("two rules that may have moved on two sets", status_of(OP_ACL_INS, k, 1, 1),
+                1 << ST_FULL);
+
+    // A recorded rule that an insert had to move: X has candidates (0, s)
+    // and (1, s1), M sits in (1, tm) with its other candidate (0, s), and Y
+    // has candidates (0, y0) and (1, tm). With (0, y0) and (1, s1) held for
+    // good and the ACL overflow store full, Y completing OK means M was
+    // moved to (0, s), so X may then complete FULL.
+    begin
+      acl_key_t x, m, y, candidate;
+      bit [NUM_STATUS-1:0] mask;
+      int s, s1, tm, y0;
+      bit found_m, found_y;
+      model.clear_rules();
+      model.set_class(0, FAMILY_V4, 8, V4_BITS, 0, V4_BITS, 0, 0, 0, '{0, 1});
+      x = dst_key(0, 0, top('h10, 8), 8);
+      s = int'(model.rule_set(0, x, 0));
+      s1 = int'(model.rule_set(0, x, 1));
+      found_m = 0;
+      found_y = 0;
+      for (int t = 0; t < ACL_TABLES && !found_y; t++)
+        for (int p = 0; p < 256 && !found_y; p++) begin
+          candidate = dst_key(0, t, top(p, 8), 8);
+          if (candidate == x) continue;
+          if (!found_m && int'(model.rule_set(0, candidate, 0)) == s &&
+              int'(model.rule_set(0, candidate, 1)) != s1) begin
+            m = candidate;
+            tm = int'(model.rule_set(0, m, 1));
+            found_m = 1;
+          end
+          else if (found_m && int'(model.rule_set(0, candidate, 1)) == tm &&
+                   int'(model.rule_set(0, candidate, 0)) != s) begin
+            y = candidate;
+            y0 = int'(model.rule_set(0, y, 0));
+            found_y = 1;
+          end
+        end
+      checks++;
+      if (!found_y) fail("no rules M and Y with the sets the moved-rule case needs");
+      for (int i = 0; i < ACL_OVF_DEPTH; i++)
+        model.write_ovf_entry(i, 1, acl_rule(dst_key(1, 0, top(i, 8), 8), 1, 1));
+      model.write_row(1, tm, acl_row(acl_rule(m, 20, 2)));
+      row = acl_row(acl_rule(x, 1, 1));
+      model.write_way(1, s1, 0, row[0]);
+      model.write_row(0, y0, acl_row(acl_rule(dst_key(1, 0, '0, 0), 1, 1)));
+      expect_mask("X with (0, s) free", status_of(OP_ACL_INS, x, 1, 1), 1 << ST_OK);
+      mask = status_of(OP_ACL_INS, y, 1, 1);
+      checks++;
+      if (!mask[ST_OK]) fail("Y can move M and must be allowed OK");
+      model.apply(command(OP_ACL_INS, y, 30, 3), ST_OK);
+      mask = status_of(OP_ACL_INS, x, 1, 1);
+      checks++;
+      if (!mask[ST_FULL]) fail("X after M was moved into (0, s) must be allowed FULL");
+      search = packet(0, m.table_id, m.dst, '0, 6, 1, 2, 1);
+      expect_search("M found after its move", search, '{hit(2, 20)});
+    end
+
+    // A rule placed by ACL_INSERT taken into its set from the backdoor
+    model.clear_rules();
+    model.set_class(0, FAMILY_V4, 0, V4_BITS, 0, V4_BITS, 0, 0, 0, '{0});
+    j = dst_key(0, 2, top(1, 1), 1);
+    sj = int'(model.rule_set(0, j, 0));
+    expect_int("committed", model.insert(acl_rule(j, 12, 3)), ST_OK);
+    model.load_row(0, sj ^ 1, acl_row(acl_rule(j, 12, 3)));
+    expect_int("a misplaced copy takes nothing", model.rules.num(), 1);
+    expect_mask("a misplaced copy takes nothing, ACL_DELETE", status_of(OP_ACL_DEL, j, 0, 0),
+                1 << ST_OK);
+    model.load_row(0, sj, acl_row(acl_rule(j, 12, 3)));
+    expect_int("taken into the set", model.rules.num(), 0);
+    expect_int("still present", model.present(j), 1);
+    expect_bounds("ACL_OCC of both loaded sets", 0, 2 * WAYS, 2 * WAYS);
+    search = packet(0, 2, top('h9, 4), '0, 6, 1, 2, 1);
+    expect_search("loaded set", search, '{hit(3, 12)});
+    model.set_way_fault(0, sj, 0, WAY_UNCORRECTABLE);
+    expect_int("loaded set uncorrectable", model.present(j), 0);
+    expect_mask("loaded set uncorrectable, ACL_DELETE", status_of(OP_ACL_DEL, j, 0, 0),
+                1 << ST_NOT_FOUND);
+    expect_search("loaded set uncorrectable", search, '{ACL_MISS});
+    k = dst_key(1, 2, top(1, 1), 1);
+    expect_int("no class", model.insert(acl_rule(k, 4, 5)), ST_OK);
+    expect_bounds("ACL_OVF_COUNT, rule with no class", -1, 1, 1);
+    model.load_ovf_entry(2, 1, acl_rule(k, 4, 5));
+    expect_int("taken into the entry", model.rules.num(), 0);
+    expect_bounds("ACL_OVF_COUNT, loaded entry", -1, 1, 1);
+    expect_int("entry present", model.present(k), 1);
+    model.apply(command(OP_ACL_DEL, k, 0, 0), ST_OK);
+    expect_bounds("ACL_OVF_COUNT after the delete", -1, 0, 0);
+    model.disable_class(0);
+    model.clear_rules();
+  endtask
+
+  // Encoding of a stored rule as it stands
+  task automatic check_stored_encoding();
+    acl_rule_t rule;
+    acl_stored_t stored;
+    acl_stored_t back;
+    acl_row_t row;
+    acl_row_t plain;
+    rule = acl_rule(rule_key(0, 1, top('hC6, 8), 8, top('h0A, 8), 8, 6, SPEC_EXACT, 53, SPEC_RANGE,
+                             1), 1000, 9);
+    checks++;
+    if (acl_stored_row(acl_stored(rule)) != acl_row(rule))
+      fail("a stored rule encodes as ACL_INSERT stores it");
+    stored = acl_stored(rule);
+    stored.proto_kind = 3;
+    stored.table_field = 8'hFF;
+    checks++;
+    if (acl_row_state(acl_stored_row(stored), back) != ROW_RULE || back != stored)
+      fail("an odd stored rule reads back");
+`ifndef WTN_REDUCED
+    rule = acl_rule(rule_key(0, 'h5A, v4(198, 51, 100, 77), 24, v4(10, 11, 0, 0), 16, 6,
+                             SPEC_EXACT, 53, SPEC_RANGE, 3), 1000, 'h12345);
+    stored = acl_stored(rule);
+    stored.dst_len = 40;
+    row = acl_stored_row(stored);
+    plain = acl_row(rule);
+    checks++;
+    if (row[0] != 64'h95A2_8100_6640_00C0 || row[1] != plain[1])
+      fail($sformatf("destination length 40 in way 0: %h", row[0]));
+`endif
+  endtask
+
   initial begin
     acl_answer_t list[$];
     acl_answer_t old_list[$];
@@ -1024,6 +1861,13 @@ module tb_acl_model;
                                                             model.checkers[POOL_DPORT]), 0);
     end
 `endif
+
+    check_given_pools();
+    check_small_parts();
+    check_stored_encoding();
+    check_written_sets();
+    check_rules_as_they_stand();
+    check_faulty_ways();
 
     // Set function against the independent vectors
     vectors = "dv/unit/acl_model/acl_hash_vectors.txt";
