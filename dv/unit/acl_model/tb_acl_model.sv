@@ -1870,7 +1870,7 @@ module tb_acl_model;
     check_faulty_ways();
 
     // Set function against the independent vectors
-    vectors = "dv/unit/acl_model/acl_hash_vectors.txt";
+    vectors = "dv/tests/cases/acl_hash_vectors.txt";
     void'($value$plusargs("vectors=%s", vectors));
     check_vectors(vectors);
 
