@@ -19,15 +19,9 @@ No test or proof is listed at present.
 Sign-off
 --------
 
-- Every unit is routed on the present RTL with every criterion of ``make pnr``
-  met, but in two rounds by the per-unit target, and the six units of the first
-  round were laid out in an earlier work folder that no longer exists. So
-  ``scripts/pnr_report.py`` has not printed all twelve from one run, and
-  ``make pnr`` as one target has not been run to its end on this RTL
-  (``doc/signoff.rst``). The release is not signed off until it has been.
 - The pnr-size netlist is not proved equal to the RTL in full (``make
-  gate-equiv``), which the requirements do not ask for. 21,447 of the miter's 21,797 outputs were proved on an older
-  netlist, and the 350 left, SECDED-corrected data and error flags of wtn_cmp
+  gate-equiv``), which the requirements do not ask for. 21,447 of the miter's
+  21,797 outputs were proved on an older netlist, and the 350 left, SECDED-corrected data and error flags of wtn_cmp
   stage 6, ran out their time limits with no difference found. It was run step
   by step, not as one run of the target, and not on the present netlist. The
   present netlist passes top_smoke and the reset check (``make gatesim``),

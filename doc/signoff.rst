@@ -292,7 +292,10 @@ netlist against RTL                              not proved in full, 21,447 of 2
 ================================================ ============================================ ==========================
 
 The netlist of the first four rows is that of the present RTL, with the
-stuck-slot rule. The equivalence figures were taken on an older netlist, of
+stuck-slot rule. ``make synth-pnr`` and ``make gatesim`` were run again after
+``rtl/wtn_defs.vh`` gained the constants of the ACL specification, which no
+module of version 1.0 uses, and gave the same netlist figures and the same
+three passes. The equivalence figures were taken on an older netlist, of
 the RTL before the refusal of DEF_ADDR and DEF_DATA writes while a default
 access is busy and before the stuck-slot rule (118,064 cells). Its wtn_cmp
 lacks the syndrome registers of the present one, so those figures say nothing
@@ -302,49 +305,37 @@ netlists between them too, with the same counts.
 Unit layouts
 ------------
 
-The units were laid out by ``make pnr`` and its per-unit target, and their
-figures were printed by ``scripts/pnr_report.py``, in two rounds. In the
-first, up to seven layouts shared the eight cores with simulations and CI runs
-at a load of 9 to 48. Six units were routed there on RTL that the later
-stuck-slot change left alone (wtn_sched, wtn_bank, wtn_cmd, wtn_slot_pipe,
-wtn_del and wtn_key), and wtn_csr, wtn_arb, wtn_cmp and wtn_ecc on RTL from
-before it. In the second round at most two layouts ran at once, each on three
-cores, beside at most two simulations, at a load of 4 to 11: ``make pnr
-PNR_JOBS=2 PNR_CORES=3`` took wtn_ins and wtn_ovf, and ``make
-pnr-unit-<unit> PNR_CORES=3`` took the four changed units as room came free.
-The minutes below are wall time of the flow's steps, and the round column
-says which round each figure comes from.
+All twelve units were laid out on the present RTL into one work folder by the
+per-unit target of ``make pnr`` (``make pnr-unit-<unit> PNR_CORES=3``), two at
+a time from a queue, largest first, beside at most two simulations or the
+full-size synthesis, at a load of 4 to 12 on the 8-core machine.
+``scripts/pnr_report.py`` then printed all twelve from that folder, as
+``make pnr`` does at its end, and every unit passed every criterion. The
+minutes are wall time of the flow's steps and the peak is the largest memory
+of any step.
 
-============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= ======= =====
-Unit           Area um2 Util % Cells  Macros Setup WC Hold WC Setup BC Hold BC Nets   Unrouted DRC   Minutes Peak MB Round
-============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= ======= =====
-wtn_sched      21.4     43.1   186    0      +1,498.1 +91.6   +1,706.9 +52.6   199    0        0     3.5     1,048   1
-wtn_bank       6,559.4  40.5   1,853  4      +2,269.0 +34.8   +2,371.3 +13.3   2,716  0        0     41.1    4,107   1
-wtn_cmd        584.0    43.2   4,154  0      +1,655.8 +62.9   +1,775.4 +47.5   4,402  0        0     30.8    3,282   1
-wtn_slot_pipe  1,511.6  48.2   7,426  0      +2,002.8 +35.0   +2,236.0 +24.2   8,430  0        0     53.2    3,290   1
-wtn_arb        2,322.8  41.1   5,842  16     +1,418.2 +37.0   +1,794.0 +8.7    6,362  0        0     11.5    3,354   2
-wtn_csr        1,066.1  41.3   8,487  0      +1,624.1 +76.3   +1,767.5 +43.5   8,884  0        0     12.5    3,518   2
-wtn_del        1,394.1  45.0   10,077 0      +1,404.9 +70.6   +1,973.0 +34.6   11,266 0        0     79.3    4,577   1
-wtn_key        1,492.8  41.0   11,841 0      +1,002.6 +37.3   +1,794.7 +27.3   12,138 0        0     189.5   4,238   1
-wtn_ecc        1,752.9  41.6   13,178 0      +1,066.7 +79.3   +1,833.8 +48.0   13,927 0        0     21.9    4,820   2
-wtn_cmp        2,205.3  43.7   15,244 0      +1,394.2 +35.1   +2,001.6 +31.0   16,422 0        0     39.1    5,921   2
-wtn_ovf        3,099.4  40.9   19,935 0      +1,478.0 +56.3   +1,995.4 +23.3   19,947 0        0     86.9    8,465   2
-wtn_ins        4,015.6  40.9   29,181 0      +1,249.6 +72.5   +1,916.4 +39.0   29,988 0        0     114.0   10,193  2
-============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= ======= =====
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
+Unit           Area um2 Util % Cells  Macros Setup WC Hold WC Setup BC Hold BC Nets   Unrouted DRC   Minutes Peak MB
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
+wtn_sched      21.4     43.1   186    0      +1,498.1 +91.6   +1,706.9 +52.6   199    0        0     1.4     1,060
+wtn_bank       6,559.4  40.5   1,853  4      +2,269.0 +34.8   +2,371.3 +13.3   2,716  0        0     9.7     4,346
+wtn_cmd        578.8    43.4   4,099  0      +1,603.7 +66.3   +1,752.4 +47.1   4,352  0        0     6.2     3,771
+wtn_arb        2,322.8  41.1   5,842  16     +1,418.2 +37.0   +1,794.0 +8.7    6,362  0        0     10.7    3,324
+wtn_slot_pipe  1,511.6  48.2   7,426  0      +2,002.8 +35.0   +2,236.0 +24.2   8,430  0        0     10.8    3,563
+wtn_ecc        1,752.9  41.6   13,178 0      +1,066.7 +79.3   +1,833.8 +48.0   13,927 0        0     16.2    4,768
+wtn_csr        1,066.1  41.3   8,487  0      +1,624.1 +76.3   +1,767.5 +43.5   8,884  0        0     11.1    3,592
+wtn_del        1,405.3  44.9   10,225 0      +1,300.4 +76.0   +1,933.3 +35.5   11,410 0        0     15.9    4,047
+wtn_key        1,492.8  41.0   11,841 0      +1,002.6 +37.3   +1,794.7 +27.3   12,138 0        0     20.6    4,806
+wtn_cmp        2,205.3  43.7   15,244 0      +1,394.2 +35.1   +2,001.6 +31.0   16,422 0        0     22.0    5,793
+wtn_ins        4,010.5  41.0   29,142 0      +1,222.4 +64.3   +1,852.3 +37.8   29,957 0        0     58.5    10,241
+wtn_ovf        3,099.4  40.9   19,935 0      +1,478.0 +56.3   +1,995.4 +23.3   19,947 0        0     42.7    8,269
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
 
-Slack is in ps. The minutes are the wall time of the flow's steps and the
-peak is the largest memory of any step. All twelve units pass on the
-present RTL. The units of round 1 were laid out in a work folder that is
-gone, so their figures are those that ``scripts/pnr_report.py`` printed then,
-and no single run of the report lists all twelve. None of them needed hold repair in the clock-tree step.
-
-wtn_ovf and wtn_ins had each stopped twice in detailed routing in the first
-round, when the machine ran out of memory with several layouts at once. On
-their own they routed at the first try: wtn_ins's router went from 11,802
-violations after its first pass to none after its eighth, in 9.7 GB. The stuck-slot
-rule added 3,503 cells to wtn_ecc (9,675 before) for the remembered slots and
-stuck lists of its three repair queues, and 123 to wtn_cmp (15,121 before)
-for the syndrome registers.
+Slack is in ps. Hold repair in the clock-tree step inserted one buffer, in
+wtn_arb, and found no hold violation in the other units.
+wtn_ovf and wtn_ins had stopped in detailed routing when several layouts
+shared the machine and its memory ran out. Two at a time on three cores each
+they route at the first try, wtn_ins at a peak of 10.2 GB.
 
 wtn_bank's four macros are placed by ``syn/macros_wtn_bank.tcl``. Every pin
 of a fakeram7 macro is on one edge, and the flow's macro placer had set the

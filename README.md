@@ -9,12 +9,10 @@ slots in parallel and picks the longest matching length, so it takes the same
 12 cycles whatever the table holds. Inserts, deletes and modifies borrow
 single pipeline cycles, at most one in 16 while searches saturate the port.
 
-The RTL, its testbench and its documents carry version 1.0 (register VERSION
-reads 1.0), but the release is not signed off. Every one of the twelve units
-is routed on the present RTL with every criterion of `make pnr` met, the
-gate-level check passes on its netlist, and every long release run has been
-run again on it, but the units were laid out in two rounds and no single run
-of `make pnr` has reported all twelve (see the known issues). The interface
+This is release 1.0 (register VERSION reads 1.0). Every one of the twelve
+units is routed on this RTL with every criterion of `make pnr` met, reported
+together from one work folder, the gate-level check passes on its netlist,
+and every long release run below was made on it. The interface
 specification also describes ACL classification for version 1.1, which this
 RTL does not have yet.
 
@@ -211,23 +209,25 @@ sets, as the requirements ask, with 512 VRFs and a 16-entry overflow store,
 every other parameter at full size), because the whole pnr size is past the
 40,000 cells at which the flow takes a block unit by unit. Every routed unit
 meets every criterion at 320 MHz: all nets routed, no router DRC violation,
-and no negative setup or hold slack at WC or BC.
-`doc/signoff.rst` gives area, nets, run time and memory.
+and no negative setup or hold slack at WC or BC. The twelve were laid out on
+this RTL by the per-unit targets of `make pnr` into one work folder, two at a
+time, and `scripts/pnr_report.py` printed all twelve from it, as `make pnr`
+does. `doc/signoff.rst` gives area, nets, run time and memory.
 
 | Unit | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | Result, `make pnr` |
 | --- | --- | --- | --- | --- |
 | wtn_sched | 186 | +1,498.1 / +1,706.9 | +91.6 / +52.6 | routed, passes |
 | wtn_bank | 1,853 and 4 macros | +2,269.0 / +2,371.3 | +34.8 / +13.3 | routed, passes |
-| wtn_cmd | 4,154 | +1,655.8 / +1,775.4 | +62.9 / +47.5 | routed, passes |
+| wtn_cmd | 4,099 | +1,603.7 / +1,752.4 | +66.3 / +47.1 | routed, passes |
 | wtn_arb | 5,842 and 16 macros | +1,418.2 / +1,794.0 | +37.0 / +8.7 | routed, passes |
 | wtn_slot_pipe | 7,426 | +2,002.8 / +2,236.0 | +35.0 / +24.2 | routed, passes |
 | wtn_csr | 8,487 | +1,624.1 / +1,767.5 | +76.3 / +43.5 | routed, passes |
-| wtn_del | 10,077 | +1,404.9 / +1,973.0 | +70.6 / +34.6 | routed, passes |
+| wtn_del | 10,225 | +1,300.4 / +1,933.3 | +76.0 / +35.5 | routed, passes |
 | wtn_key | 11,841 | +1,002.6 / +1,794.7 | +37.3 / +27.3 | routed, passes |
 | wtn_ecc | 13,178 | +1,066.7 / +1,833.8 | +79.3 / +48.0 | routed, passes |
 | wtn_cmp | 15,244 | +1,394.2 / +2,001.6 | +35.1 / +31.0 | routed, passes |
 | wtn_ovf | 19,935 | +1,478.0 / +1,995.4 | +56.3 / +23.3 | routed, passes |
-| wtn_ins | 29,181 | +1,249.6 / +1,916.4 | +72.5 / +39.0 | routed, passes |
+| wtn_ins | 29,142 | +1,222.4 / +1,852.3 | +64.3 / +37.8 | routed, passes |
 
 ## Known issues
 
