@@ -342,7 +342,7 @@ on such a copy.
 
 CI runs every proof in ``dv/formal/<group>/``: walk_visible, key_sets,
 arb_longest, sched_wait, engine_bound_ins, engine_bound_ins_progress,
-engine_bound_del, slot_occ, slot_leak and cmd_order, 4.1 CPU minutes in the
+engine_bound_del, slot_occ, slot_leak and cmd_order, 4.4 CPU minutes in the
 last ``.ci/run``. The runs in ``dv/formal/<group>/long/`` are left to ``make
 formal-long`` to keep CI within its time: engine_bound_ins_limits,
 engine_bound_ins_copies, the cover runs of both engines, engine_bound_del4

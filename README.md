@@ -176,8 +176,8 @@ So did the six proofs of `make formal-long` besides slot_leak_resident
 | RTL line and branch coverage | at least 90% each | 99.6% of lines (2,568 of 2,579) and 99.4% of branches (946 of 952), merged over the 54 runs of `make test` at both configurations (two of them, the ACL model's self-test, reach no RTL), 9 exclusions with their reasons in `dv/coverage/exclusions.txt`, in the last `.ci/run` | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Test plan cover points | every point hit | 222 of 222 hit | `make coverage` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All 66 rows ran on the present RTL in 49.2 CPU minutes with the baselines and 21 minutes of wall time, two rows at a time on an 8-core machine beside a layout and the full-size synthesis | `make mutants MUTANT_IDS=all`, `make mutants MUTANT_IDS="…"` (rows in `doc/verification.rst`) |
-| Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.1 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | aims at half an hour | 26.0 minutes of wall time and 46.3 CPU minutes held to two cores (`taskset`) of an 8-core machine on which two layouts ran, within our own limit of 100 CPU minutes, which keeps a 2-core machine within CI's limit (lint 1.2, elab 0.5, test 33.8, coverage 0.0, mutants 6.7 for 31 rows and formal 4.1 CPU minutes, as `.ci/run` prints them; user and system time of the whole run 46.3 minutes), on a clean clone with an empty HOME; 59 passed, 0 failed | `.ci/run` |
+| Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
+| CI time | aims at half an hour | 9.5 minutes of wall time and 52.2 CPU minutes on the 8 cores of an otherwise idle machine (lint 1.1, elab 0.4, test 39.4, coverage 0.0, mutants 6.9 for 31 rows and formal 4.4 CPU minutes, as `.ci/run` prints them; user and system time of the whole run 52.2 minutes), and 26.0 minutes and 46.3 CPU minutes of the tree before the last model and document changes held to two cores (`taskset`) beside two layouts; both within our own limit of 100 CPU minutes, which keeps a 2-core machine within CI's limit; each on a clean clone with an empty HOME, 59 passed, 0 failed | `.ci/run` |
 
 Synthesis of the whole design at full size (`make synth`, ASAP7, slow corner
 WC, 320 MHz, before placement, input and output delays of 625 ps maximum and
