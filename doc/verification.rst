@@ -1228,9 +1228,9 @@ density_warn     top_acl_mgmt   ACL classes owning one, two, three and four    S
 Cost in CI
 ~~~~~~~~~~
 
-In the last ``.ci/run`` (see the README) the test step took 35.6 CPU minutes
-for its 52 runs, and the whole run 48.4 CPU minutes and 8.7 minutes of wall
-time. For the runs nearest to the new ones the runner printed top_lookup
+In the ``.ci/run`` of the release tree before the ACL model was added, the
+test step took 35.6 CPU minutes for its 52 runs, and the whole run 48.4 CPU
+minutes and 8.7 minutes of wall time. For the runs nearest to the new ones the runner printed top_lookup
 273 s, top_lookup_reduced 211 s, top_churn_reduced 190 s, top_corner 141 s,
 top_reset 91 s, top_ecc 36 s, top_mgmt 36 s and model 18 s. These are wall
 times from the start of the run's build, or of its wait for the shared build,
