@@ -70,6 +70,13 @@ localparam FAULT_DEPTH    = 16;
 localparam RECENT_DEPTH   = 2;
 localparam STUCK_DEPTH    = 2;
 
+// A remembered slot expires within STUCK_WINDOW cycles of its repair's write,
+// counted in eighths of the window by a shared tick. The proof size uses a
+// shorter window so that its tests reach the expiry quickly.
+localparam STUCK_WINDOW    = (SET_BITS < 6) ? 512 : 4096;
+localparam STUCK_AGE_BITS  = 3;
+localparam STUCK_TICK_BITS = $clog2(STUCK_WINDOW) - STUCK_AGE_BITS;
+
 // Fault queue entry kinds (FAULT_HEAD.kind)
 localparam FAULT_KIND_BITS = 2;
 localparam [1:0] FAULT_UNCORR = 2'd0;

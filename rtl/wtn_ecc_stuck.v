@@ -6,7 +6,9 @@
 // repeats a remembered syndrome after the repair's write makes the slot stuck:
 // it is offered to the fault queue and, once taken, listed, after which its
 // reports of that bit are ignored. Writes of the other agents, snooped at
-// cycle 3, drop the slots they give fresh check bits.
+// cycle 3, drop the slots they give fresh check bits. An armed slot ages on
+// a shared tick and is forgotten once the stuck window has passed, so a much
+// later flip of the same bit is repaired again.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ecc_stuck #(
@@ -136,6 +138,7 @@ module wtn_ecc_stuck #(
   reg [QUEUES*RECENT_DEPTH*SET_BITS-1:0] rec_set_reg;
   reg [QUEUES*RECENT_DEPTH*WAY_BITS-1:0] rec_way_reg;
   reg [QUEUES*RECENT_DEPTH*SYN_BITS-1:0] rec_syn_reg;
+  reg [QUEUES*RECENT_DEPTH*STUCK_AGE_BITS-1:0] rec_age_reg;
   reg [QUEUES*STUCK_DEPTH-1:0] list_valid_reg;
   reg [QUEUES*STUCK_DEPTH*SET_BITS-1:0] list_set_reg;
   reg [QUEUES*STUCK_DEPTH*WAY_BITS-1:0] list_way_reg;
@@ -144,6 +147,7 @@ module wtn_ecc_stuck #(
   wire [QUEUES*RECENT_DEPTH*SET_BITS-1:0] rec_set_next;
   wire [QUEUES*RECENT_DEPTH*WAY_BITS-1:0] rec_way_next;
   wire [QUEUES*RECENT_DEPTH*SYN_BITS-1:0] rec_syn_next;
+  wire [QUEUES*RECENT_DEPTH*STUCK_AGE_BITS-1:0] rec_age_next;
   wire [QUEUES*STUCK_DEPTH-1:0] list_valid_next;
   wire [QUEUES*STUCK_DEPTH*SET_BITS-1:0] list_set_next;
   wire [QUEUES*STUCK_DEPTH*WAY_BITS-1:0] list_way_next;
@@ -163,6 +167,8 @@ module wtn_ecc_stuck #(
   reg [ISSUE_TO_WRITE-1:0] own_reg;
   reg [ARM_WAIT-1:0] arm_reg;
   reg cnt_stuck_reg;
+  reg [STUCK_TICK_BITS-1:0] tick_count_reg;
+  wire tick;
   wire own_s3;
   wire own_write;
   wire other_write;
@@ -214,6 +220,17 @@ module wtn_ecc_stuck #(
     end
   end
 
+  // Age tick, every eighth of the stuck window
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_count_reg <= {STUCK_TICK_BITS{1'b0}};
+    end else begin
+      tick_count_reg <= tick_count_reg + 1'b1;
+    end
+  end
+
+  assign tick = &tick_count_reg;
+
   // Fault queue results and poison entries
   assign result_valid = add_valid && (add_kind == FAULT_STUCK);
   assign bad_valid    = add_valid && (add_kind != FAULT_STUCK);
@@ -264,6 +281,7 @@ module wtn_ecc_stuck #(
       wire [RECENT_DEPTH*SET_BITS-1:0] entry_set;
       wire [RECENT_DEPTH*WAY_BITS-1:0] entry_way;
       wire [RECENT_DEPTH*SYN_BITS-1:0] entry_syn;
+      wire [RECENT_DEPTH*STUCK_AGE_BITS-1:0] entry_age;
       wire [STUCK_DEPTH-1:0] listed;
       wire [STUCK_DEPTH*SET_BITS-1:0] listed_set;
       wire [STUCK_DEPTH*WAY_BITS-1:0] listed_way;
@@ -273,6 +291,9 @@ module wtn_ecc_stuck #(
       reg [RECENT_DEPTH*SET_BITS-1:0] set_next;
       reg [RECENT_DEPTH*WAY_BITS-1:0] way_next;
       reg [RECENT_DEPTH*SYN_BITS-1:0] syn_next;
+      reg [RECENT_DEPTH*STUCK_AGE_BITS-1:0] age_step;
+      reg [RECENT_DEPTH*STUCK_AGE_BITS-1:0] age_next;
+      reg [RECENT_DEPTH-1:0] entry_expired;
       reg [STUCK_DEPTH-1:0] list_valid_step;
       reg [STUCK_DEPTH*SET_BITS-1:0] list_set_step;
       reg [STUCK_DEPTH*WAY_BITS-1:0] list_way_step;
@@ -369,6 +390,7 @@ module wtn_ecc_stuck #(
       assign entry_set = rec_set_reg[gqueue*RECENT_DEPTH*SET_BITS+:RECENT_DEPTH*SET_BITS];
       assign entry_way = rec_way_reg[gqueue*RECENT_DEPTH*WAY_BITS+:RECENT_DEPTH*WAY_BITS];
       assign entry_syn = rec_syn_reg[gqueue*RECENT_DEPTH*SYN_BITS+:RECENT_DEPTH*SYN_BITS];
+      assign entry_age = rec_age_reg[gqueue*RECENT_DEPTH*STUCK_AGE_BITS+:RECENT_DEPTH*STUCK_AGE_BITS];
       assign listed = list_valid_reg[gqueue*STUCK_DEPTH+:STUCK_DEPTH];
       assign listed_set = list_set_reg[gqueue*STUCK_DEPTH*SET_BITS+:STUCK_DEPTH*SET_BITS];
       assign listed_way = list_way_reg[gqueue*STUCK_DEPTH*WAY_BITS+:STUCK_DEPTH*WAY_BITS];
@@ -476,6 +498,8 @@ module wtn_ecc_stuck #(
       always @* begin
         for (entry = 0; entry < RECENT_DEPTH; entry = entry + 1) begin
           state_step[entry*STATE_BITS+:STATE_BITS] = state[entry*STATE_BITS+:STATE_BITS];
+          age_step[entry*STUCK_AGE_BITS+:STUCK_AGE_BITS] = {STUCK_AGE_BITS{1'b0}};
+          entry_expired[entry] = 1'b0;
           case (state[entry*STATE_BITS+:STATE_BITS])
             REC_WAIT: begin
               if (arm) begin
@@ -483,8 +507,14 @@ module wtn_ecc_stuck #(
               end
             end
             REC_ARMED: begin
+              age_step[entry*STUCK_AGE_BITS+:STUCK_AGE_BITS] =
+                  entry_age[entry*STUCK_AGE_BITS+:STUCK_AGE_BITS] +
+                  {{(STUCK_AGE_BITS - 1) {1'b0}}, tick};
+              entry_expired[entry] = tick && (&entry_age[entry*STUCK_AGE_BITS+:STUCK_AGE_BITS]);
               if (entry_hit[entry]) begin
                 state_step[entry*STATE_BITS+:STATE_BITS] = REC_PENDING;
+              end else if (entry_expired[entry]) begin
+                state_step[entry*STATE_BITS+:STATE_BITS] = REC_FREE;
               end
             end
             REC_PENDING: begin
@@ -539,6 +569,7 @@ module wtn_ecc_stuck #(
         set_next   = entry_set;
         way_next   = entry_way;
         syn_next   = entry_syn;
+        age_next   = age_step;
         shift      = 1'b0;
         if (insert_here && insert_found && !insert_skip && !clear) begin
           for (entry = RECENT_DEPTH - 1; entry >= 1; entry = entry - 1) begin
@@ -553,12 +584,15 @@ module wtn_ecc_stuck #(
               set_next[entry*SET_BITS+:SET_BITS] = entry_set[(entry-1)*SET_BITS+:SET_BITS];
               way_next[entry*WAY_BITS+:WAY_BITS] = entry_way[(entry-1)*WAY_BITS+:WAY_BITS];
               syn_next[entry*SYN_BITS+:SYN_BITS] = entry_syn[(entry-1)*SYN_BITS+:SYN_BITS];
+              age_next[entry*STUCK_AGE_BITS+:STUCK_AGE_BITS] =
+                  age_step[(entry-1)*STUCK_AGE_BITS+:STUCK_AGE_BITS];
             end
           end
           state_next[0+:STATE_BITS] = REC_WAIT;
           set_next[0+:SET_BITS]     = record_set_reg;
           way_next[0+:WAY_BITS]     = insert_way;
           syn_next[0+:SYN_BITS]     = insert_syn;
+          age_next[0+:STUCK_AGE_BITS] = {STUCK_AGE_BITS{1'b0}};
         end
       end
 
@@ -611,6 +645,7 @@ module wtn_ecc_stuck #(
       assign rec_set_next[gqueue*RECENT_DEPTH*SET_BITS+:RECENT_DEPTH*SET_BITS] = set_next;
       assign rec_way_next[gqueue*RECENT_DEPTH*WAY_BITS+:RECENT_DEPTH*WAY_BITS] = way_next;
       assign rec_syn_next[gqueue*RECENT_DEPTH*SYN_BITS+:RECENT_DEPTH*SYN_BITS] = syn_next;
+      assign rec_age_next[gqueue*RECENT_DEPTH*STUCK_AGE_BITS+:RECENT_DEPTH*STUCK_AGE_BITS] = age_next;
       assign list_valid_next[gqueue*STUCK_DEPTH+:STUCK_DEPTH] = list_valid_step;
       assign list_set_next[gqueue*STUCK_DEPTH*SET_BITS+:STUCK_DEPTH*SET_BITS] = list_set_step;
       assign list_way_next[gqueue*STUCK_DEPTH*WAY_BITS+:STUCK_DEPTH*WAY_BITS] = list_way_step;
@@ -621,9 +656,11 @@ module wtn_ecc_stuck #(
   always @(posedge clk) begin
     if (!rst_n) begin
       rec_state_reg  <= {QUEUES * RECENT_DEPTH * STATE_BITS{1'b0}};
+      rec_age_reg    <= {QUEUES * RECENT_DEPTH * STUCK_AGE_BITS{1'b0}};
       list_valid_reg <= {QUEUES * STUCK_DEPTH{1'b0}};
     end else begin
       rec_state_reg  <= rec_state_next;
+      rec_age_reg    <= rec_age_next;
       list_valid_reg <= list_valid_next;
     end
   end
