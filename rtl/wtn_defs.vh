@@ -341,6 +341,43 @@ localparam [31:0] ACL_MIX_BASE      = 32'h6200_0000;
 localparam        ACL_MIX_BANK_STEP = 65536;
 localparam        ACL_MIX_ROW_STEP  = 1024;
 
+// ACL key of a slot, field LSBs from bit 0; the table id sits on top, so a
+// module with ACL_ID_BITS has ACL_KEY_BITS = ACLK_TABLE_LSB + ACL_ID_BITS
+localparam ACLK_L4_BIT     = 0;
+localparam ACLK_SPORT_LSB  = 1;
+localparam ACLK_DPORT_LSB  = ACLK_SPORT_LSB + ACL_PORT_BITS;
+localparam ACLK_SKIND_LSB  = ACLK_DPORT_LSB + ACL_PORT_BITS;
+localparam ACLK_DKIND_LSB  = ACLK_SKIND_LSB + ACL_KIND_BITS;
+localparam ACLK_PKIND_LSB  = ACLK_DKIND_LSB + ACL_KIND_BITS;
+localparam ACLK_PROTO_LSB  = ACLK_PKIND_LSB + ACL_KIND_BITS;
+localparam ACLK_SLEN_LSB   = ACLK_PROTO_LSB + ACL_PROTO_BITS;
+localparam ACLK_SRC_LSB    = ACLK_SLEN_LSB + LEN_BITS;
+localparam ACLK_TABLE_LSB  = ACLK_SRC_LSB + V6_BITS;
+
+// Maintenance operations of ACL classification. They are five bits wide, and
+// MOP_BITS takes that width when they join the request bus.
+localparam ACL_MOP_BITS = 5;
+localparam [4:0] MOP_ACL_KEY        = 5'd16;
+localparam [4:0] MOP_ACL_OVF_WRITE  = 5'd17;
+localparam [4:0] MOP_ACL_OVF_READ   = 5'd18;
+localparam [4:0] MOP_ACL_OVF_UPDATE = 5'd19;
+localparam [4:0] MOP_ACL_OVF_FLUSH  = 5'd20;
+localparam [4:0] MOP_ACL_FLUSH      = 5'd21;
+
+// ACL class configuration bus from wtn_csr, per ACL class
+// {enabled, family, exact_proto, exact_dport, exact_sport, src_max, src_min,
+// dst_max, dst_min}
+localparam ACC_DMIN_LSB    = 0;
+localparam ACC_DMAX_LSB    = 8;
+localparam ACC_SMIN_LSB    = 16;
+localparam ACC_SMAX_LSB    = 24;
+localparam ACC_SPORT_BIT   = 32;
+localparam ACC_DPORT_BIT   = 33;
+localparam ACC_PROTO_BIT   = 34;
+localparam ACC_FAMILY_BIT  = 35;
+localparam ACC_ENABLED_BIT = 36;
+localparam ACC_BITS        = 37;
+
 // ACL command beats: table id in the header's VRF field, then the rule and
 // data beats
 localparam HDR_TABLE_LSB    = HDR_VRF_LSB;
