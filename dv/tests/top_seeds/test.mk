@@ -2,7 +2,7 @@
 # builds, for make regress only. run_test.sh passes +verilator+seed+1 ahead of
 # the test's own arguments, and Verilator takes the last seed it is given.
 EXTRA_SEEDS  := 2 3
-SEEDED_TESTS := top_lookup top_churn top_corner top_ecc top_flood top_flood_defaults \
+SEEDED_TESTS := top_lookup top_churn top_corner top_ecc top_flood top_flood_defaults top_stuck \
                 top_flood_scrub top_hard_churn
 
 define seed_test
