@@ -1011,6 +1011,18 @@ never count, and a search issued in cycle 101 reports in 108 and can. The
 next repair response comes at least nine cycles after our write is issued,
 so a single arm pulse serves the one batch that can be waiting.
 
+An armed slot ages. One free-running counter of STUCK_TICK_BITS bits (9 at
+full size, 6 reduced) gives a tick every STUCK_WINDOW / 8 cycles, and each
+remembered slot has a 3-bit age that counts ticks while it is armed. On the
+tick that finds its age at 7 the slot is freed, unless a repeat hits it in
+that cycle, in which case the repeat wins. The first tick comes 1 to
+STUCK_WINDOW / 8 cycles after the arm, so the slot is freed between 7/8 of
+the window and the whole window after the arm, which is where the
+specification's two figures come from in read cycles. A record starts at age
+0, and slots waiting for or offered to the fault queue do not age. The cost is
+102 age flops and one 9-bit counter at full size, with no per-slot counter
+of window width.
+
 Updates are snooped in cycle 3. A WRITE_ROW of another agent drops the
 remembered and listed slots of its bank and set in the ways it does not write
 raw, and a DEF_WRITE of another agent drops the entry of its family and VRF.

@@ -146,6 +146,13 @@ R22       make pnr on wtn_bank with every port timed from the     medium   each 
           (WC) of latency, 629 macro inputs miss hold by up to             latency at both corners, as a neighbour on
           226 ps, and hold repair stops at its buffer limit                the same tree does; a virtual clock's latency
           (RSZ-0060), as it does in wtn_cmd.                               is one figure for both corners
+R29       Flip bit b of slot (bank 3, set s, way 1) under         high     a remembered slot expires: it ages on a       ecc_stuck (window
+          saturating searches; it is repaired. 100,000 cycles              shared tick every STUCK_WINDOW / 8 cycles and cases), top_ecc
+          later, with no other error in bank 3, flip bit b                 is forgotten on the eighth, so a read more    (re-flip after the
+          again. The remembered repair never expired, so the               than STUCK_WINDOW (4,096) cycles after the    window), top_flood and
+          second flip was taken for a stuck bit: a STUCK entry,            write is a fresh flip and one within 3,584    top_flood_scrub on
+          no repair, and the error flag on every later search              cycles a repeat; the stuck list itself does   three seeds, make
+          of the row, against the 4,096-cycle figure.                      not expire                                    flood, top_stuck
 ========= ======================================================= ======== ============================================= ======================
 
 ACL classification

@@ -860,20 +860,41 @@ fault there is still repaired within 4,096 cycles or reported. Searches still
 get corrected data and the error flag from a listed slot. An update removes
 the slot from the stuck list and from the remembered slots.
 
-A stuck bit therefore costs exactly one repair and one fault-queue entry of
-kind STUCK, provided its repair queue corrects fewer than two other slots
-between that repair and the next read of the slot. Otherwise its memory of
-the repair is gone and the next report costs one more repair. When the
-fault queue is full or the stuck list of the slot's queue already holds two
-slots, a repeat is repaired like a fresh flip, once per report as for any
-error, and FAULT_STAT counts the loss. A stuck row then holds one place in
-its repair queue and the queues are served in turn, so every other row keeps
-its 4,096-cycle bound, and commands keep the flood figures of Commands.
+Repair remembers a slot for the stuck window, STUCK_WINDOW cycles from the
+repair's write (4,096 at the full and pnr sizes, 512 at the reduced size).
+Every remembered slot ages on one tick shared by all repair queues, which
+comes every STUCK_WINDOW / 8 cycles. A slot starts to age once the reports
+of reads made up to the write have arrived, and it is forgotten on the eighth
+tick after that. So a report of a read made at most 7/8 of the window after
+the write (3,584 cycles, 448 at the reduced size) is judged by the rule
+above, and a report of a read made more than STUCK_WINDOW cycles after it is
+a fresh flip and is repaired as usual. Between the two, either outcome is
+allowed, because it depends on where the tick falls. A slot that is waiting
+for the fault queue does not age, and the stuck list does not expire: a
+listed slot leaves the list only on an update.
 
-Repair cannot tell a stuck bit from a fresh flip of the same bit, so a second
-flip of the bit it has just corrected is taken for a stuck bit. The slot
-then keeps the flipped bit, reads corrected with the error flag, and is in
-the fault queue until software rewrites it (WRITE_SLOT) or an update does.
+A stuck bit in a row that is read at least once every 3,584 cycles (any hot
+row) therefore costs exactly one repair and one fault-queue entry of kind
+STUCK, provided its repair queue corrects fewer than two other slots between
+that repair and the next read of the slot. Otherwise its memory of the
+repair is gone and the next report costs one more repair. A stuck bit that
+is read less often costs one repair per read, and at most one repair every
+3,584 cycles (448 at the reduced size), since a read within that time would
+list it. A repair takes two maintenance cycles, so such a slot takes at most
+0.06% of the cycles (0.45% at the reduced size). When the fault queue is
+full or the stuck list of the slot's queue already holds two slots, a repeat
+is repaired like a fresh flip, once per report as for any error, and
+FAULT_STAT counts the loss. A stuck row then holds one place in its repair
+queue and the queues are served in turn, so every other row keeps its
+4,096-cycle bound, and commands keep the flood figures of Commands.
+
+Repair cannot tell a stuck bit from a fresh flip of the same bit. A second
+flip of the bit it has just corrected, read within 3,584 cycles of the
+repair's write, is taken for a stuck bit. The slot then keeps the flipped
+bit, reads corrected with the error flag, and is in the fault queue until
+software rewrites it (WRITE_SLOT) or an update does. A second flip of that
+bit read more than STUCK_WINDOW cycles after the write is repaired in place
+like any other flip.
 
 Where requests meet
 -------------------

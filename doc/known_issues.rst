@@ -39,14 +39,15 @@ Departures from the requirements
   it only while its bank's repair queue has room. A report dropped on a full
   queue waits for the next read of the row, and top_flood measures the figure
   again from that read.
-- A second single-bit flip of a bit that repair corrected, while the slot
-  still holds the repaired word, is taken for a stuck bit and is not corrected
-  in place, against the 4,096-cycle figure of use case 4. The slot reads
-  corrected with the error flag and stays in the fault queue until software or
-  an update rewrites it. Since the stuck-slot rule the flood injectors and
-  top_ecc leave alone a bit that repair has just corrected, so no test
-  measures this case (16,125 draws of the reduced flood tests of ``make test``
-  went to other bits and slots).
+- A second single-bit flip of the bit that repair has just corrected, read
+  within the stuck window of the repair's write (STUCK_WINDOW, 4,096 cycles
+  at full size, of which the first 3,584 are certain to count), is taken for
+  a stuck bit and is not corrected in place, against the 4,096-cycle figure of
+  use case 4. The slot reads corrected with the error flag and stays in the
+  fault queue until software or an update rewrites it. A second flip of that
+  bit read after the window is repaired in place like any flip (top_ecc,
+  ``ecc_stuck``). The flood injectors still leave a just-corrected bit alone
+  inside the window, so no random test measures the case within it.
 - A flip that lands in a row between a flush's write and its check read is
   reported as a stuck slot and put on the known-poison list until a
   WRITE_SLOT clears it, so it is not corrected in place, against the
@@ -88,11 +89,13 @@ Weaknesses
   Under an unbroken flood of repairs a 256-copy INSERT may take up to 2.6
   million cycles (8 ms) by its stated bound.
 - A stuck bit costs one repair only while its repair queue corrects fewer
-  than two other slots before the next read of it, and each repair queue lists
-  at most two stuck slots. A bank with a third stuck slot, or a stuck slot
-  read only by the scrubber in a bank with steady flips, is repaired once per
-  report as before, and commands then fall towards their flood figures while
-  searches keep reading it.
+  than two other slots before the next read of it, the next read comes within
+  the stuck window (3,584 cycles are certain), and each repair queue lists at
+  most two stuck slots. A bank with a third stuck slot, or a stuck slot read
+  less often than the window, such as one read only by the scrubber, is
+  repaired once per report, at most once per 3,584 cycles per slot, and
+  commands then fall towards their flood figures while searches keep reading
+  it.
 - COUNTER STUCK counts a slot each time it is listed, and a slot listed again
   after an update while its first entry still waits in the fault queue gets
   no second entry, so the counter can exceed the STUCK entries popped (345
