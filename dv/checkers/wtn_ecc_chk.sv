@@ -295,7 +295,10 @@ module wtn_ecc_stuck_chk #(
     parameter LISTS      = 2,
     parameter STATE_BITS = 3,
     parameter KIND_STUCK = 1,
-    parameter REPORT_LAG = 4
+    parameter REPORT_LAG = 4,
+    parameter WAYS       = 1 << WAY_W,
+    parameter SYN_W      = 7,
+    parameter AGE_BITS   = 3
 ) (
     input logic                                       clk,
     input logic                                       rst_n,
@@ -303,6 +306,21 @@ module wtn_ecc_stuck_chk #(
     input logic [(NUM_BANKS+1)*RECENT*STATE_BITS-1:0] rec_state_reg,
     input logic [  (NUM_BANKS+1)*RECENT*SET_BITS-1:0] rec_set_reg,
     input logic [     (NUM_BANKS+1)*RECENT*WAY_W-1:0] rec_way_reg,
+    input logic [     (NUM_BANKS+1)*RECENT*SYN_W-1:0] rec_syn_reg,
+    input logic [  (NUM_BANKS+1)*RECENT*AGE_BITS-1:0] rec_age_reg,
+    input logic                                       tick,
+    input logic [            $clog2(NUM_BANKS+1)-1:0] record_queue_reg,
+    input logic [                      NUM_BANKS-1:0] rpt_valid,
+    input logic [                 NUM_BANKS*WAYS-1:0] rpt_corr,
+    input logic [             NUM_BANKS*SET_BITS-1:0] rpt_sets,
+    input logic [           NUM_BANKS*WAYS*SYN_W-1:0] rpt_syn,
+    input logic [                 NUM_BANKS*WAYS-1:0] poison_hit,
+    input logic [                                1:0] def_stuck_hit,
+    input logic                                       row_update,
+    input logic                                       def_update,
+    input logic                                       bad_valid,
+    input logic [                      NUM_BANKS-1:0] s3_mask,
+    input logic [                       SET_BITS-1:0] s3_set,
     input logic [            (NUM_BANKS+1)*LISTS-1:0] list_valid_reg,
     input logic [   (NUM_BANKS+1)*LISTS*SET_BITS-1:0] list_set_reg,
     input logic [      (NUM_BANKS+1)*LISTS*WAY_W-1:0] list_way_reg,
@@ -417,7 +435,11 @@ module wtn_ecc_stuck_chk #(
     return 1'b1;
   endfunction
 
-  wire stuck_result = add_valid && add_kind == KIND_STUCK;
+  wire  stuck_result = add_valid && add_kind == KIND_STUCK;
+
+  logic tick_last;
+
+  always_ff @(posedge clk) tick_last <= tick;
 
   for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
     // A queue remembers and lists each slot once
@@ -449,6 +471,83 @@ module wtn_ecc_stuck_chk #(
       end
     end
 
+    // Ageing of the remembered slots
+    logic [    STATE_BITS-1:0] state_last   [RECENT];
+    logic [SET_BITS+WAY_W-1:0] slot_last    [RECENT];
+    logic [      AGE_BITS-1:0] age_last     [RECENT];
+    logic [      AGE_BITS-1:0] age          [RECENT];
+    logic [        RECENT-1:0] last_tick;
+    logic [        RECENT-1:0] repeat_hit;
+    logic [        RECENT-1:0] maybe_hit;
+    logic [        RECENT-1:0] dropped;
+    logic [        RECENT-1:0] age_ok;
+    logic [        RECENT-1:0] stay_due_reg;
+    logic [        RECENT-1:0] free_due_reg;
+    logic                      moved;
+
+    assign moved = insert_valid && int'(record_queue_reg) == queue;
+
+    // A report repeating the entry's bit, and the writes and faults that may
+    // drop it. Default reports are not decoded here, so for them we only see
+    // the hit returned to the intake, which may also come from the stuck list.
+    localparam int BANK = queue < NUM_BANKS ? queue : 0;
+
+    always_comb begin
+      for (int entry = 0; entry < RECENT; entry++) begin
+        logic [SET_BITS-1:0] set;
+        logic [WAY_W-1:0] way;
+        logic [SYN_W-1:0] syn;
+        int port;
+        set = rec_set_reg[(queue*RECENT+entry)*SET_BITS+:SET_BITS];
+        way = rec_way_reg[(queue*RECENT+entry)*WAY_W+:WAY_W];
+        syn = rec_syn_reg[(queue*RECENT+entry)*SYN_W+:SYN_W];
+        port = BANK * WAYS + int'(way);
+        age[entry] = rec_age_reg[(queue*RECENT+entry)*AGE_BITS+:AGE_BITS];
+        last_tick[entry] = tick && (&age[entry]);
+        if (queue == DEF_QUEUE) begin
+          repeat_hit[entry] = 1'b0;
+          maybe_hit[entry] = def_stuck_hit[way[0]];
+          dropped[entry] = clear || def_update ||
+              (bad_valid && int'(add_bank) >= NUM_BANKS && add_set == set);
+        end else begin
+          repeat_hit[entry] = rpt_valid[BANK] && rpt_corr[port] && !poison_hit[port] &&
+              rpt_sets[BANK*SET_BITS+:SET_BITS] == set && rpt_syn[port*SYN_W+:SYN_W] == syn;
+          maybe_hit[entry] = repeat_hit[entry];
+          dropped[entry] = clear || (row_update && s3_mask[BANK] && s3_set == set) ||
+              (bad_valid && int'(add_bank) == queue && add_set == set);
+        end
+
+        // The age an armed entry must have, found by its slot among the
+        // entries of the cycle before, since a record can move it: one more
+        // on a tick, or 0 if it was just armed
+        age_ok[entry] = 1'b0;
+        for (int earlier = 0; earlier < RECENT; earlier++) begin
+          if ((state_last[earlier] == REC_WAIT || state_last[earlier] == REC_ARMED) &&
+              slot_last[earlier] == entry_slot(
+                  queue, entry
+              )) begin
+            age_ok[entry] = state_last[earlier] == REC_WAIT ? age[entry] == '0 :
+                age[entry] == age_last[earlier] + AGE_BITS'(tick_last);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int entry = 0; entry < RECENT; entry++) begin
+        state_last[entry] <= state_of(queue, entry);
+        slot_last[entry]  <= entry_slot(queue, entry);
+        age_last[entry]   <= age[entry];
+        if (!rst_n || state_of(queue, entry) != REC_ARMED || moved || dropped[entry]) begin
+          stay_due_reg[entry] <= 1'b0;
+          free_due_reg[entry] <= 1'b0;
+        end else begin
+          stay_due_reg[entry] <= !(last_tick[entry] && !repeat_hit[entry]);
+          free_due_reg[entry] <= last_tick[entry] && !maybe_hit[entry];
+        end
+      end
+    end
+
     // A remembered slot is armed only by the arm pulse, and only an armed
     // slot can repeat. Moves of entries by a record are left out.
     for (genvar entry = 0; entry < RECENT; entry++) begin : g_entry
@@ -473,6 +572,29 @@ module wtn_ecc_stuck_chk #(
       ) != REC_PENDING |-> $past(
           state_of(queue, entry)
       ) == REC_ARMED);
+
+      // Ageing. An armed entry is freed on its eighth tick unless a repeat
+      // comes in that cycle, and at no other time short of an update, a
+      // fault, a sweep or a record that moves it.
+      armed_freed_only_on_last_tick :
+      assert property (@(posedge clk) disable iff (!rst_n) stay_due_reg[entry] |-> state_of(
+          queue, entry
+      ) != REC_FREE);
+
+      armed_freed_on_last_tick :
+      assert property (@(posedge clk) disable iff (!rst_n) free_due_reg[entry] |-> state_of(
+          queue, entry
+      ) == REC_FREE);
+
+      armed_age_steps_on_tick :
+      assert property (@(posedge clk) disable iff (!rst_n) state_of(
+          queue, entry
+      ) == REC_ARMED |-> age_ok[entry]);
+
+      waiting_at_age_zero :
+      assert property (@(posedge clk) disable iff (!rst_n) state_of(
+          queue, entry
+      ) == REC_WAIT |-> age[entry] == '0);
     end
   end
 

@@ -208,6 +208,25 @@ module tb_ecc #(
   int seen_repeat[int];
   int seen_flight[int];
   int seen_ignored[int];
+
+  // Stuck window, 4,096 cycles at full size and 512 at the reduced size. A
+  // report of a read made up to 7/8 of it after the repair write is a repeat,
+  // one made more than the window after it is a fresh flip, and one in
+  // between may go either way. A slot that has repeated waits for the fault
+  // queue and stops ageing until it is listed or repaired.
+  localparam int WINDOW = (SET_BITS == 3) ? 512 : 4096;
+  localparam int WINDOW_SURE = WINDOW / 8 * 7;
+  localparam int TICK_PERIOD = WINDOW / 8;
+  bit model_waiting[int];
+  bit band_open[int];
+  int band_reports = 0;
+  int band_repaired = 0;
+  int band_listed = 0;
+
+  // Class and age of every report of one watched slot, by the read's issue cycle
+  int watch_id = -1;
+  string watch_class[int];
+  int watch_age[int];
   int last_write[int];
   int stuck_events = 0;
   int repair_count[int];
@@ -220,6 +239,13 @@ module tb_ecc #(
   int probe_offset = 0;
   int probe_read = -1;
   int probe_search = -1;
+
+  // Timed search of one row, the first search issued at or after a cycle
+  bit timed_on = 1'b0;
+  int timed_bank = 0;
+  int timed_set = 0;
+  int timed_at = 0;
+  int timed_issue = -1;
 
   function automatic int slot_id(int bank, int set, int way);
     return (bank * SETS + set) * WAYS + way;
@@ -542,6 +568,8 @@ module tb_ecc #(
   task automatic model_forget(int id);
     int queue = queue_of(id);
     model_repair.delete(id);
+    model_waiting.delete(id);
+    band_open.delete(id);
     stuck_listed.delete(id);
     for (int index = 0; index < model_recent[queue].size(); index++) begin
       if (model_recent[queue][index] == id) begin
@@ -555,6 +583,9 @@ module tb_ecc #(
     int queue = queue_of(id);
     bit listed_now = stuck_listed.exists(id);
     bit [SYN_BITS-1:0] listed_syn = listed_now ? stuck_listed[id] : '0;
+
+    // A report in the band that the design took for a fresh flip
+    if (band_open.exists(id)) band_repaired++;
     model_forget(id);
     if (listed_now) stuck_listed[id] = listed_syn;
     model_repair[id] = cycle;
@@ -562,8 +593,19 @@ module tb_ecc #(
     model_recent[queue].push_back(id);
     if (model_recent[queue].size() > RECENT_DEPTH) begin
       model_repair.delete(model_recent[queue][0]);
+      model_waiting.delete(model_recent[queue][0]);
+      band_open.delete(model_recent[queue][0]);
       void'(model_recent[queue].pop_front());
     end
+  endtask
+
+  // A slot seen in the fault queue with kind STUCK and so listed, which
+  // settles a report in the band as a repeat
+  task automatic model_listed(int id, bit [SYN_BITS-1:0] syn);
+    if (band_open.exists(id)) band_listed++;
+    band_open.delete(id);
+    model_waiting.delete(id);
+    stuck_listed[id] = syn;
   endtask
 
   // Repair writes of correctable slots are remembered, and every other write
@@ -628,17 +670,42 @@ module tb_ecc #(
     endcase
   endtask
 
-  // A correctable report is a repeat when it names the remembered bit and its
-  // read was issued after the repair write, and in flight when its read came
-  // before that write. Any other report is a fresh flip.
+  // A correctable report that names the remembered bit is in flight when its
+  // read came before the repair write, a repeat when it came within 7/8 of
+  // the window after it, and a fresh flip when it came more than the window
+  // after it. Any other report is a fresh flip too.
   task automatic classify_one(int id, bit [SYN_BITS-1:0] syn, int read_issue);
+    int age = 0;
+    string class_name = "fresh";
     if (stuck_listed.exists(id) && stuck_listed[id] == syn) begin
       seen_ignored[id] = count_of(seen_ignored, id) + 1;
+      class_name = "ignored";
     end else if (model_repair.exists(id) && model_syn[id] == syn) begin
-      if (read_issue > model_repair[id]) seen_repeat[id] = count_of(seen_repeat, id) + 1;
-      else seen_flight[id] = count_of(seen_flight, id) + 1;
+      age = read_issue - model_repair[id];
+      if (age <= 0) begin
+        seen_flight[id] = count_of(seen_flight, id) + 1;
+        class_name = "in flight";
+      end else if (age <= WINDOW_SURE || model_waiting.exists(id)) begin
+        seen_repeat[id] = count_of(seen_repeat, id) + 1;
+        model_waiting[id] = 1'b1;
+        class_name = "repeat";
+      end else if (age > WINDOW) begin
+        class_name = "expired";
+      end else begin
+        band_open[id] = 1'b1;
+        band_reports++;
+        class_name = "band";
+      end
+    end
+    if (id == watch_id) begin
+      watch_class[read_issue] = class_name;
+      watch_age[read_issue] = age;
     end
   endtask
+
+  function automatic string class_of(int read_issue);
+    return watch_class.exists(read_issue) ? watch_class[read_issue] : "none";
+  endfunction
 
   task automatic classify(slot_t slot);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -781,6 +848,10 @@ module tb_ecc #(
         if (probe_on && probe_read >= 0 && cycle == probe_read + MAINT_PERIOD + probe_offset) begin
           issued.sets[probe_bank*SET_BITS+:SET_BITS] = SET_BITS'(probe_set);
           probe_search = cycle;
+        end
+        if (timed_on && timed_issue < 0 && cycle >= timed_at) begin
+          issued.sets[timed_bank*SET_BITS+:SET_BITS] = SET_BITS'(timed_set);
+          timed_issue = cycle;
         end
 
         // The last searches before a squeezed scrub read fill the default queue
@@ -1909,6 +1980,9 @@ module tb_ecc #(
     seen_repeat.delete();
     seen_flight.delete();
     seen_ignored.delete();
+    watch_id = -1;
+    watch_class.delete();
+    watch_age.delete();
     worst_repair = 0;
     worst_def_repair = 0;
   endtask
@@ -1932,7 +2006,7 @@ module tb_ecc #(
     expect_head(FAULT_STUCK, bank, set, way, what);
     check(stuck_events - listed_before == 1, $sformatf(
           "%s: %0d stuck events, expected 1", what, stuck_events - listed_before));
-    stuck_listed[id] = SYN_BITS'(syn);
+    model_listed(id, SYN_BITS'(syn));
     first_report.delete(row_key(bank, set));
     pop_fault();
   endtask
@@ -2011,7 +2085,7 @@ module tb_ecc #(
       if (listed_at < 0 && fault_valid) begin
         listed_at = cycle;
         late_repairs = repair_events;
-        stuck_listed[id] = SYN_BITS'(syn);
+        model_listed(id, SYN_BITS'(syn));
       end
       if (index == REPAIR_BOUND) scrub_rate = rate;
     end
@@ -2033,7 +2107,7 @@ module tb_ecc #(
     check(repair_events == late_repairs, $sformatf(
           "%s: %0d repairs after the slot was listed", what, repair_events - late_repairs));
     check(drop_events == drops_before, $sformatf("%s: reports dropped", what));
-    stuck_listed[id] = SYN_BITS'(syn);
+    model_listed(id, SYN_BITS'(syn));
     first_report.delete(row_key(bank, set));
     $display(
         "ecc: stuck_repeat, %s: 1 repair %0d cycles after the first search, STUCK entry at %0d cycles, then %0d reports ignored over %0d cycles with %0d repairs",
@@ -2176,7 +2250,7 @@ module tb_ecc #(
     check(fault_count == 1 && stuck_events - stuck_before == 1,
           "second flip of the corrected bit not listed");
     expect_head(FAULT_STUCK, bank, set, way, "second flip of the corrected bit");
-    stuck_listed[id] = SYN_BITS'(34);
+    model_listed(id, SYN_BITS'(34));
     pop_fault();
     heal(bank, set, way);
 
@@ -2263,7 +2337,7 @@ module tb_ecc #(
     check(repairs_row(bank, set) == 2 && fault_count == 1 && stuck_events - stuck_before == 1,
           "repeat after the second repair not listed once");
     expect_head(FAULT_STUCK, bank, set, way, "repeat after an update and a repair");
-    stuck_listed[id] = SYN_BITS'(29);
+    model_listed(id, SYN_BITS'(29));
     pop_fault();
 
     // Writes of other rows, and of the row with the slot kept raw, are no update
@@ -2284,7 +2358,7 @@ module tb_ecc #(
     check(fault_count == 1 && stuck_events - stuck_before == 1,
           "repeat not listed after writes that were no update of the slot");
     expect_head(FAULT_STUCK, bank_b, set_b, way_b, "repeat past other writes");
-    stuck_listed[id_b] = SYN_BITS'(60);
+    model_listed(id_b, SYN_BITS'(60));
     pop_fault();
 
     // A listed slot that takes an update leaves the list
@@ -2355,7 +2429,7 @@ module tb_ecc #(
                   "stuck default %0d/%0d", family, vrf));
       check(def_valid[family][vrf] && def_nh[family][vrf] == NH_BITS'(5 + family),
             "stuck default entry lost its contents");
-      stuck_listed[id] = SYN_BITS'(syns[family]);
+      model_listed(id, SYN_BITS'(syns[family]));
       pop_fault();
     end
 
@@ -2629,6 +2703,322 @@ module tb_ecc #(
     fresh_state("stuck_list_full, cleanup");
   endtask
 
+  // One search of a row issued in the given cycle. The agent must be idle,
+  // so the search goes at once.
+  task automatic read_at(int bank, int set, int at);
+    check(cycle <= at, $sformatf("read for cycle %0d asked for at cycle %0d", at, cycle));
+    while (cycle < at) @(negedge clk);
+    search_rows(bank, set, 1);
+    wait_idle(20);
+  endtask
+
+  // Flip a bit and have it repaired. Once the lag from report to repair write
+  // is known, the report is timed so that the write lands on a given phase
+  // of the tick period.
+  task automatic repair_at_phase(int bank, int set, int way, int syn, int phase, inout int lag,
+                                 input string what);
+    int id = slot_id(bank, set, way);
+    int repairs = repairs_row(bank, set);
+    int report;
+    if (lag >= 0) begin
+      while ((cycle + lag) % TICK_PERIOD != phase) @(negedge clk);
+    end
+    flip(bank, set, way, syn);
+    report = cycle;
+    report_row(bank, set);
+    check(repairs_row(bank, set) == repairs + 1 && mem_err[bank][set][way] == ERR_NONE &&
+            fault_count == 0 && model_repair.exists(id), $sformatf(
+          "%s: first flip not repaired once", what));
+    lag = model_repair.exists(id) ? model_repair[id] - report : -1;
+  endtask
+
+  // The bit just corrected flips again and is read one cycle after the stuck
+  // window: a fresh flip, repaired with no STUCK entry. Each repair starts the
+  // next round. At the reduced size, whenever a repair write falls on a phase
+  // of the tick period already tried, an update ends the chain and a new one
+  // starts on a phase not yet tried.
+  task automatic test_stuck_after_window();
+    int bank = NUM_BANKS - 1;
+    int set = 6 % SETS;
+    int way = 1 % WAYS;
+    int syn = 23;
+    int id = slot_id(bank, set, way);
+    int rounds = WINDOW < 4096 ? TICK_PERIOD : 2;
+    int chains = 1;
+    int lag = -1;
+    bit phases[int];
+    int write;
+    int repairs;
+    int events;
+    int stuck_before;
+    int lost_before;
+    int drops_before;
+    fresh_state("stuck_after_window");
+    watch_id = id;
+    put_row(bank, set);
+    repair_at_phase(bank, set, way, syn, 0, lag, "stuck_after_window");
+    stuck_before = stuck_events;
+    lost_before  = int'(fault_lost);
+    drops_before = drop_events;
+    for (int round = 0; round < rounds; round++) begin
+      string what = $sformatf("stuck_after_window, round %0d", round);
+      write = model_repair.exists(id) ? model_repair[id] : cycle;
+      if (phases.exists(write % TICK_PERIOD)) begin
+        int phase = 0;
+        while (phases.exists(phase)) phase++;
+        other_write_row(bank, set, way);
+        wait_idle(20);
+        repair_at_phase(bank, set, way, syn, phase, lag, what);
+        write = model_repair.exists(id) ? model_repair[id] : cycle;
+        chains++;
+      end
+      phases[write%TICK_PERIOD] = 1'b1;
+      repairs = repairs_row(bank, set);
+      events = repair_events;
+      flip(bank, set, way, syn);
+      read_at(bank, set, write + WINDOW + 1);
+      check(class_of(write + WINDOW + 1) == "expired", $sformatf(
+            "%s: the model took the report of a read %0d cycles after the write for %s", what,
+            WINDOW + 1, class_of(write + WINDOW + 1)));
+      check(repairs_row(bank, set) == repairs + 1 && repair_events == events + 1 &&
+              mem_err[bank][set][way] == ERR_NONE, $sformatf(
+            "%s: %0d repairs (%0d events), expected 1", what, repairs_row(bank, set) - repairs,
+            repair_events - events));
+      check(fault_count == 0 && stuck_events == stuck_before, $sformatf(
+            "%s: %0d faults, %0d stuck events after a fresh flip", what, fault_count,
+            stuck_events - stuck_before));
+    end
+    check(int'(fault_lost) == lost_before && drop_events == drops_before, $sformatf(
+          "stuck_after_window: %0d losses, %0d drops", int'(fault_lost) - lost_before,
+          drop_events - drops_before));
+    $display(
+        "ecc: stuck_after_window: %0d second flips, each read %0d cycles after its repair write: %0d repairs in all, %0d STUCK entries, %0d listings, repair writes at %0d of %0d phases of the tick period in %0d chains",
+        rounds, WINDOW + 1, repairs_row(bank, set), fault_count, stuck_events - stuck_before,
+        phases.size(), TICK_PERIOD, chains);
+  endtask
+
+  // The bit just corrected flips again and is read 7/8 of the window after
+  // the repair write: a repeat, listed as before. An update ends each round,
+  // and at the reduced size every round aims its repair write at a phase of
+  // the tick period not yet tried.
+  task automatic test_stuck_inside_window();
+    int bank = 0;
+    int set = 5 % SETS;
+    int way = WAYS - 1;
+    int id = slot_id(bank, set, way);
+    int rounds = WINDOW < 4096 ? TICK_PERIOD : 1;
+    bit phases[int];
+    int write;
+    int repairs;
+    int events;
+    int ignored;
+    int stuck_before;
+    int listings = 0;
+    int settled;
+    string outcome;
+    int lag = -1;
+    fresh_state("stuck_inside_window");
+    watch_id = id;
+    put_row(bank, set);
+    for (int round = 0; round < rounds; round++) begin
+      string what = $sformatf("stuck_inside_window, round %0d", round);
+      int syn = 40 + round;
+      int phase = 0;
+      while (phases.exists(phase)) phase++;
+      repair_at_phase(bank, set, way, syn, phase, lag, what);
+      write = model_repair.exists(id) ? model_repair[id] : cycle;
+      phases[write%TICK_PERIOD] = 1'b1;
+      repairs = repairs_row(bank, set);
+      events = repair_events;
+      stuck_before = stuck_events;
+      flip(bank, set, way, syn);
+      read_at(bank, set, write + WINDOW_SURE);
+      check(class_of(write + WINDOW_SURE) == "repeat", $sformatf(
+            "%s: the model took the report of a read %0d cycles after the write for %s", what,
+            WINDOW_SURE, class_of(write + WINDOW_SURE)));
+      check(repairs_row(bank, set) == repairs && repair_events == events, $sformatf(
+            "%s: repeat repaired %0d times", what, repairs_row(bank, set) - repairs));
+      check(fault_count == 1 && stuck_events - stuck_before == 1, $sformatf(
+            "%s: %0d faults, %0d stuck events, expected 1 and 1", what, fault_count,
+            stuck_events - stuck_before));
+      expect_head(FAULT_STUCK, bank, set, way, what);
+      model_listed(id, SYN_BITS'(syn));
+      listings += stuck_events - stuck_before;
+
+      // Listed, so a later report of the bit is ignored
+      ignored = count_of(seen_ignored, id);
+      report_row(bank, set);
+      check(count_of(seen_ignored, id) == ignored + 1 && repairs_row(bank, set) == repairs &&
+              fault_count == 1 && stuck_events - stuck_before == 1, $sformatf(
+            "%s: report of the listed bit not ignored", what));
+      pop_fault();
+      other_write_row(bank, set, way);
+      wait_idle(20);
+    end
+    $display(
+        "ecc: stuck_inside_window: %0d second flips, each read %0d cycles after its repair write: %0d repairs in all, %0d listings, repair writes at %0d of %0d phases of the tick period",
+        rounds, WINDOW_SURE, repairs_row(bank, set), listings, phases.size(), TICK_PERIOD);
+
+    // A read between 7/8 of the window and the window may go either way, and
+    // the model follows the design
+    repair_at_phase(bank, set, way, 60, 0, lag, "stuck_inside_window, band");
+    write = model_repair.exists(id) ? model_repair[id] : cycle;
+    repairs = repairs_row(bank, set);
+    events = repair_events;
+    stuck_before = stuck_events;
+    settled = band_listed + band_repaired;
+    flip(bank, set, way, 60);
+    read_at(bank, set, write + WINDOW_SURE + TICK_PERIOD / 2);
+    check(class_of(write + WINDOW_SURE + TICK_PERIOD / 2) == "band", $sformatf(
+          "stuck_inside_window, band: the model took the report for %s",
+          class_of(write + WINDOW_SURE + TICK_PERIOD / 2)));
+    if (fault_count != 0) begin
+      check(fault_count == 1 && stuck_events - stuck_before == 1 && repairs_row(bank, set) == repairs,
+            $sformatf("stuck_inside_window, band: listed with %0d faults, %0d stuck events, %0d repairs",
+                      fault_count, stuck_events - stuck_before, repairs_row(bank, set) - repairs));
+      expect_head(FAULT_STUCK, bank, set, way, "stuck_inside_window, band");
+      model_listed(id, SYN_BITS'(60));
+      pop_fault();
+    end else begin
+      check(repairs_row(bank, set) == repairs + 1 && repair_events == events + 1 &&
+              stuck_events == stuck_before && mem_err[bank][set][way] == ERR_NONE, $sformatf(
+            "stuck_inside_window, band: neither listed nor repaired once (%0d repairs)",
+            repairs_row(bank, set) - repairs));
+    end
+    check(band_listed + band_repaired == settled + 1,
+          "stuck_inside_window, band: the model did not follow the design");
+    outcome = stuck_events != stuck_before ? "listed" : "repaired";
+    $display("ecc: stuck_inside_window: a second flip read %0d cycles after its repair write was %s",
+             WINDOW_SURE + TICK_PERIOD / 2, outcome);
+  endtask
+
+  // A stuck bit read once every window plus a few cycles, at saturating
+  // search load while rows of the other banks and default entries take fresh
+  // flips: one repair per read, never listed, and the other repairs keep
+  // their bound
+  task automatic test_stuck_sparse();
+    int bank = 0;
+    int set = 3 % SETS;
+    int way = 0;
+    int syn = 52;
+    int id = slot_id(bank, set, way);
+    int reads = WINDOW < 4096 ? 12 : 3;
+    int flips = 0;
+    int shortest = 0;
+    int longest = 0;
+    int repeats;
+    int stuck_before;
+    int lost_before;
+    int drops_before;
+    int flip_bank[$];
+    int flip_set[$];
+    int flip_way[$];
+    int flip_family[$];
+    int flip_vrf[$];
+    fresh_state("stuck_sparse");
+    watch_id = id;
+    put_row(bank, set);
+    make_stuck(bank, set, way, syn);
+    report_row(bank, set);
+    check(repairs_row(bank, set) == 1 && fault_count == 0, $sformatf(
+          "stuck_sparse: first report gave %0d repairs, %0d faults", repairs_row(bank, set),
+          fault_count));
+    repeats = count_of(seen_repeat, id);
+    stuck_before = stuck_events;
+    lost_before = int'(fault_lost);
+    drops_before = drop_events;
+    search_random = 1'b0;
+    search_sets = '0;
+    search_mode = SEARCH_FULL;
+    for (int index = 0; index < reads; index++) begin
+      int repairs = repairs_row(bank, set);
+      int guard = 0;
+      int age;
+      timed_bank = bank;
+      timed_set = set;
+      timed_at = model_repair[id] + WINDOW + 2 + index % 5;
+      timed_issue = -1;
+      timed_on = 1'b1;
+      search_sets = '0;
+      search_def_on = 1'b0;
+      while (repairs_row(bank, set) == repairs && guard < 2 * WINDOW) begin
+        @(negedge clk);
+        guard++;
+
+        // A fresh flip every 256 cycles, read by two searches since a
+        // maintenance slot can take one
+        if (guard % 256 == 3) begin
+          search_sets   = '0;
+          search_def_on = 1'b0;
+        end
+        if (guard % 256 == 1 && NUM_BANKS > 1) begin
+          int other_bank = (bank + 1 + flips % (NUM_BANKS - 1)) % NUM_BANKS;
+          int other_set = 1 + (flips / (NUM_BANKS - 1)) % (SETS - 1);
+          int other_way = flips % WAYS;
+          flip(other_bank, other_set, other_way, 1 + flips % 60);
+          flip_bank.push_back(other_bank);
+          flip_set.push_back(other_set);
+          flip_way.push_back(other_way);
+          search_sets[other_bank*SET_BITS+:SET_BITS] = SET_BITS'(other_set);
+          if (flips % 4 == 3) begin
+            int family = (flips / 4) % 2;
+            int vrf = (flips / 8) % VRFS;
+            def_valid[family][vrf] = 1'b1;
+            def_err[family][vrf] = ERR_CORR;
+            def_syn[family][vrf] = DEF_SYN_BITS'(1 + flips % 9);
+            flip_family.push_back(family);
+            flip_vrf.push_back(vrf);
+            search_def_on = 1'b1;
+            search_def_family = family[0];
+            search_def_vrf = VRF_BITS'(vrf);
+          end
+          flips++;
+        end
+      end
+      timed_on = 1'b0;
+      age = watch_age.exists(timed_issue) ? watch_age[timed_issue] : 0;
+      if (index == 0 || age < shortest) shortest = age;
+      if (age > longest) longest = age;
+      check(timed_issue >= 0 && class_of(timed_issue) == "expired", $sformatf(
+            "stuck_sparse, read %0d: the model took the report of a read %0d cycles after the write for %s",
+            index, age, class_of(timed_issue)));
+      check(repairs_row(bank, set) == repairs + 1, $sformatf(
+            "stuck_sparse, read %0d: %0d repairs, expected 1", index, repairs_row(bank, set) - repairs
+            ));
+    end
+    search_def_on = 1'b0;
+    search_mode = SEARCH_OFF;
+    search_random = 1'b1;
+    wait_idle(20);
+    check(repairs_row(bank, set) == reads + 1 && reads_row(bank, set) == reads + 1, $sformatf(
+          "stuck_sparse: %0d repair reads and %0d repair writes for %0d reads",
+          reads_row(bank, set), repairs_row(bank, set), reads + 1));
+    check(count_of(seen_repeat, id) == repeats, $sformatf(
+          "stuck_sparse: the model saw %0d repeats", count_of(seen_repeat, id) - repeats));
+    check(fault_count == 0 && stuck_events == stuck_before, $sformatf(
+          "stuck_sparse: %0d faults, %0d stuck events", fault_count, stuck_events - stuck_before));
+    check(int'(fault_lost) == lost_before && drop_events == drops_before, $sformatf(
+          "stuck_sparse: %0d losses, %0d drops", int'(fault_lost) - lost_before,
+          drop_events - drops_before));
+    for (int index = 0; index < flip_bank.size(); index++) begin
+      check(mem_err[flip_bank[index]][flip_set[index]][flip_way[index]] == ERR_NONE, $sformatf(
+            "stuck_sparse: flip at %s not repaired",
+            way_key(flip_bank[index], flip_set[index], flip_way[index])));
+    end
+    for (int index = 0; index < flip_family.size(); index++) begin
+      check(def_err[flip_family[index]][flip_vrf[index]] == ERR_NONE, $sformatf(
+            "stuck_sparse: default %0d/%0d not repaired", flip_family[index], flip_vrf[index]));
+    end
+    check(worst_repair <= REPAIR_BOUND && worst_def_repair <= REPAIR_BOUND, $sformatf(
+          "stuck_sparse: repairs took up to %0d cycles, of default entries %0d", worst_repair,
+          worst_def_repair));
+    $display(
+        "ecc: stuck_sparse: %0d reads %0d to %0d cycles after the repair write: %0d repairs in all, %0d listings; worst repair of %0d other flips %0d cycles, of default entries %0d cycles",
+        reads, shortest, longest, repairs_row(bank, set), stuck_events - stuck_before,
+        flip_bank.size() + flip_family.size(), worst_repair, worst_def_repair);
+    heal(bank, set, way);
+  endtask
+
   task automatic do_reset();
     @(negedge clk);
     rst_n = 1'b0;
@@ -2660,6 +3050,11 @@ module tb_ecc #(
       test_stuck_recent();
       test_stuck_default();
       test_stuck_list_full();
+      test_stuck_after_window();
+      test_stuck_inside_window();
+      test_stuck_sparse();
+      $display("ecc: stuck window: %0d reports of reads in the band, %0d of them repaired, %0d listed",
+               band_reports, band_repaired, band_listed);
       $display("ecc: %0d checks, %0d errors", checks, errors);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED");
