@@ -5,7 +5,8 @@ The block is taken through the stock OpenROAD flow on ASAP7 from one
 configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``). The
 variable WTN_SIZE picks the parameters and WTN_UNIT, when set, picks one unit
 of ``wtn_top`` to build on its own. Every run uses the same RTL, macros,
-corners and constraints.
+corners and constraints. The synthesis and layout targets call the OpenROAD
+flow scripts, whose folder FLOW_HOME must name.
 
 ======== ======================================================= ===============================================
 Size     Parameters (others at their full defaults)              Used by
@@ -17,18 +18,27 @@ pnr      NUM_BANKS 2, SET_BITS 9, VRF_BITS 9, OVF_DEPTH 16       ``make pnr``, u
 
 At full size the whole design is synthesized and timed before placement by
 ``make synth``. On the present RTL it maps to 469,853 cells and 860,610.2 um2,
-with 544 fakeram7 macros, in 26 minutes at a peak of 5.1 GB, and its worst
-setup slack at WC is +917.1 ps with no failing path. The worst path runs from
-the write row of ``wtn_slot_pipe`` to the write data of every bank's RAM,
-whose fanout of 16 banks gives the flop a 2.2 ns clock-to-output delay before
-buffering. Among paths into flops the worst are ``wtn_slot_pipe`` to
-``wtn_arb`` (+1,123.1 ps), inside ``wtn_ecc`` (+1,223.4 ps) and ``wtn_cmp`` to
-``wtn_ins`` (+1,372.3 ps). These three groups hold all of the 200 worst paths
-into flops that ``syn/sta.tcl`` reports apart from the RAM write data, whose
-endpoints fill the plain report. The run before the last three changes of the
-RTL mapped to 443,966 cells with the same worst slack. The stuck-slot rule has
-since added its lists to every repair queue of ``wtn_ecc`` and the syndrome
-registers to ``wtn_cmp``.
+most of it in the 544 fakeram7 macros. The run took 26 minutes at a peak of
+5.1 GB beside one layout. Its worst setup slack at WC is +917.1 ps and no path
+fails, so no RTL change was needed for timing. The run before the last three
+changes of the RTL mapped to 443,966 cells with the same worst slack. The
+stuck-slot rule has since added its lists to every repair queue of
+``wtn_ecc`` and the syndrome registers to ``wtn_cmp``.
+
+==================================================================== ==========
+Worst paths                                                          Slack (ps)
+==================================================================== ==========
+``wtn_slot_pipe`` write row to the RAM write data of every bank      +917.1
+``wtn_slot_pipe`` search VRF to ``wtn_arb``, flop to flop            +1,123.1
+``wtn_ecc`` poison list to its lost-fault count                      +1,223.4
+``wtn_cmp`` error report to the walk's row register in ``wtn_ins``   +1,372.3
+==================================================================== ==========
+
+The first path fans out to the RAMs of all 16 banks, which gives its flop a
+2.2 ns clock-to-output delay before buffering, and its endpoints fill the plain
+report. So ``syn/sta.tcl`` also reports the 200 worst paths into flops. The
+other three groups hold all of them, the last at +1,398.3 ps, so every other
+path, the glue of ``wtn_top`` among them, has more slack.
 
 The pnr size synthesizes whole to 120,709 cells (``make synth-pnr``), well
 past the 40,000 cells at which the flow takes a block at reduced sizes or unit

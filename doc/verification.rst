@@ -799,10 +799,10 @@ are listed but not required.
   because Verilator writes no data after ``$fatal``.
 
 Every exclusion is one line of ``dv/coverage/exclusions.txt`` with the file,
-the line or range of lines, and the reason. There are two kinds so far. The
-constant functions of the SECDED coder and the skew matrices compute
-localparams, so Verilator runs them while elaborating and their counters
-never move at run time. The default arms of the state cases of ``wtn_cmd``,
+the line or range of lines, and the reason. The nine exclusions are of two
+kinds. The constant functions of the SECDED coder and the skew matrices
+compute localparams, so Verilator runs them while elaborating and their
+counters never move at run time. The default arms of the state cases of ``wtn_cmd``,
 ``wtn_ecc`` and ``wtn_eng_seq`` are reached only from codes 6 and 7 of their
 3-bit state registers, which no transition assigns and reset clears.
 
@@ -837,15 +837,63 @@ them all and ``make test TESTS_ONLY=top_ecc`` runs one. A failing case is
 kept in ``dv/tests/cases/failures.md`` as its stimulus, the expected result
 and the result seen.
 
+``make regress`` runs every registered test, both those of ``make test`` and
+the longer or duplicate runs listed as REGRESS_ONLY in the Makefile, which CI
+leaves out for time. These are the full-size ``top_smoke`` (CI runs
+``top_smoke_reduced``), the full-size churn, floods, fills and hard-fault
+churn, the directed full-size walks other than the two chain walks, the
+``engines_full``, ``cmp_full``, ``ovf_full``, ``cmd_reduced`` and
+``csr_reduced`` unit runs, and the runs on other seeds below.
+
 Every test runs on seed 1, which ``scripts/run_test.sh`` passes as
 ``+verilator+seed+1``. ``make regress`` also runs the random full-size
 top-level tests on seeds 2 and 3, registered in
 ``dv/tests/top_seeds/test.mk`` as ``<test>_seed2`` and ``<test>_seed3``:
 top_lookup, top_churn, top_corner, top_ecc, top_flood, top_flood_defaults,
-top_flood_scrub and top_hard_churn. Each adds ``+verilator+seed+N`` after
-the test's own arguments, and Verilator takes the last seed it is given, so
-the runs share the builds of seed 1. A failure seen on one of these seeds is
-repeated with ``TESTS_ONLY=<test>_seedN``.
+top_flood_scrub, top_hard_churn and top_stuck. Each adds
+``+verilator+seed+N`` after the test's own arguments, and Verilator takes the
+last seed it is given, so the runs share the builds of seed 1. A failure seen
+on one of these seeds is repeated with ``TESTS_ONLY=<test>_seedN``. The
+sixteen runs of the first eight passed on the RTL of release 1.0, and
+top_stuck joined the list after them.
+
+The make targets of this plan expect these tools on the path: Verilator 5.052
+with verilator_coverage, slang, Icarus Verilog 13, Yosys with read_slang,
+SymbiYosys with yices, bitwuzla and abc, and eqy for the mutant equivalence
+proofs.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run``, which calls ``make lint``, ``make elab``,
+``make test COVERAGE=1``, ``make coverage COVERAGE_REUSE=1``,
+``make mutants`` and, beside the mutants, ``make formal``. So CI runs the
+tests of ``make test`` on seed 1 and none of the REGRESS_ONLY runs of
+Running, the 31 mutant rows of ``mutants/ci_rows.txt`` (see Mutants), and the
+proofs of ``make formal`` but not those of ``make formal-long`` (see Proofs).
+
+The last ``.ci/run`` ran on a clean clone with an empty HOME, on the 8 cores
+of an otherwise idle machine. It ended with 59 passed and 0 failed and took
+9.5 minutes of wall time. Its steps took the CPU time below, as ``.ci/run``
+prints it.
+
+========== ========================================
+Step       CPU minutes
+========== ========================================
+lint       1.1
+elab       0.4
+test       39.4
+coverage   0.0
+mutants    6.9 (31 rows)
+formal     4.4
+whole run  52.2 (user and system time of the run)
+========== ========================================
+
+The tree before the last model and document changes, held to two cores
+(``taskset``) beside two layouts, took 26.0 minutes of wall time and 46.3 CPU
+minutes on a clean clone with an empty HOME, also with 59 passed and 0
+failed. Both runs are within our own limit of 100 CPU minutes, which keeps a
+2-core machine within CI's limit.
 
 
 ACL classification
