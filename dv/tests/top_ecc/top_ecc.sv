@@ -232,11 +232,18 @@ module top_ecc;
                        stat, head, kind_name(kind), bank, set, way));
   endtask
 
-  initial if ($test$plusargs("top_ecc")) begin
-    key_t key;
-    int corrected;
-    logic [31:0] value;
-    tb_top_tests.h.max_cycles = 200_000;
+  // +top_ecc runs the case named by +CASE: flips (the default) or window
+  bit active = $test$plusargs("top_ecc");
+
+  function automatic string case_name();
+    string name;
+    name = "flips";
+    void'($value$plusargs("CASE=%s", name));
+    return name;
+  endfunction
+
+  // Class layout and a table of leaves, longer IPv4 routes and IPv6 routes
+  task automatic load_table(int rounds);
     tb_top_tests.h.start();
 
 `ifdef WTN_REDUCED
@@ -255,13 +262,21 @@ module top_ecc;
     tb_top_tests.h.configure();
     tb_top_tests.h.insert(0, 0, 0, '0, 100);
     tb_top_tests.h.insert(1, 0, 0, '0, 101);
-    for (int i = 0; i < 400; i++) begin
+    for (int i = 0; i < rounds; i++) begin
       tb_top_tests.h.insert(0, $urandom_range(1), LEAF, random_addr(0), $urandom);
       if (i % 4 == 0) tb_top_tests.h.insert(0, $urandom_range(1), LONG, random_addr(0), $urandom);
       if (i % 4 == 1) tb_top_tests.h.insert(1, $urandom_range(1), V6_LEN, random_addr(1), $urandom);
       if (tb_top_tests.h.cmd_queue.size() > 8) tb_top_tests.h.wait_cmds();
     end
     tb_top_tests.h.wait_cmds();
+  endtask
+
+  initial if (active && case_name() == "flips") begin
+    key_t key;
+    int corrected;
+    logic [31:0] value;
+    tb_top_tests.h.max_cycles = 200_000;
+    load_table(400);
     tb_top_tests.h.search_rate = 100;
     tb_top_tests.h.search_hit_pct = 90;
     tb_top_tests.h.search_v6_pct = 20;
@@ -368,6 +383,254 @@ module top_ecc;
     $display("corrected %0d, uncorrectable %0d, worst repair %0d cycles", corrected, value,
              worst_repair);
     if (value == 0) tb_top_tests.h.fail("COUNTER UNCORRECTABLE did not move");
+    tb_top_tests.h.finish();
+  end
+
+  // Stuck window: one bit of a hot slot flipped, repaired, and flipped again
+  // just after the stuck window of the repair's write, which must be taken
+  // for a fresh flip
+
+  // A search accepted in cycle t reads its rows in cycle t + 3
+  localparam int READ_DELAY = 3;
+
+  // Slack added to the least gap the specification needs (STUCK_WINDOW + 1)
+  // between the repair's write and the earliest read of the second flip
+  localparam int WINDOW_MARGIN = 2;
+
+  key_t hot_key;
+  place_t hot_place;
+  int hot_row;
+  int hot_class;
+  bit hot_feed = 0;
+  bit side_commands = 0;
+
+  // The flip being watched: searches accepted from READ_DELAY cycles before
+  // flip_plan read the flipped slot until repair writes it back at hot_fixed
+  bit hot_watch = 0;
+  int flip_plan = 0;
+  int hot_fixed = -1;
+  int hot_first_read = -1;
+  int hot_reads = 0;
+  int hot_flagged = 0;
+  int flag_due[int];
+  bit [ROW_BITS-1:0] hot_clean;
+
+  // One search in four goes to the hot route
+  always @(posedge tb_top_tests.h.clk)
+    if (hot_feed && tb_top_tests.h.search_queue.size() < 4 && $urandom_range(3) == 0)
+      tb_top_tests.h.search_now(0, key_vrf(hot_key), addr_in(key_addr(hot_key), key_len(hot_key), 0));
+
+  function automatic bit reads_hot_row(bit family, int vrf, addr_t addr);
+    int rows[$];
+    if (!family) addr &= prefix_mask(V4_BITS);
+    tb_top_tests.h.model.search_rows(family, vrf, addr, rows);
+    foreach (rows[i]) if (rows[i] == hot_row) return 1;
+    return 0;
+  endfunction
+
+  // Every search that reads the slot before its repair must carry the flag
+  always @(posedge tb_top_tests.h.clk) begin
+    if (hot_watch && tb_top_tests.h.rst_n) begin
+      if (tb_top_tests.h.s_search_valid && tb_top_tests.h.s_search_ready &&
+          hot_fixed < 0 && tb_top_tests.h.cycle >= flip_plan - READ_DELAY &&
+          reads_hot_row(tb_top_tests.h.s_search_family, int'(tb_top_tests.h.s_search_vrf),
+                        tb_top_tests.h.s_search_addr)) begin
+        if (hot_first_read < 0) hot_first_read = tb_top_tests.h.cycle + READ_DELAY;
+        flag_due[int'(tb_top_tests.h.s_search_tag)] = tb_top_tests.h.cycle;
+        hot_reads++;
+      end
+      if (tb_top_tests.h.m_result_valid && tb_top_tests.h.m_result_ready &&
+          flag_due.exists(int'(tb_top_tests.h.m_result_tag))) begin
+        int accept;
+        accept = flag_due[int'(tb_top_tests.h.m_result_tag)];
+        if (tb_top_tests.h.m_result_error) hot_flagged++;
+        else if (hot_fixed < 0 || accept + READ_DELAY < hot_fixed - 2)
+          tb_top_tests.h.fail($sformatf(
+              "search accepted at %0d read bank %0d set %0d before its repair and returned no error flag",
+              accept, hot_place.bank, hot_place.set));
+        flag_due.delete(int'(tb_top_tests.h.m_result_tag));
+      end
+    end
+  end
+
+  // Commands in the classes that do not own the hot bank, one at a time
+  task automatic side_command();
+    key_t key;
+    int draw;
+    draw = $urandom_range(99);
+    if (draw < 40) begin
+      if (tb_top_tests.h.model.class_of(0, LONG) != hot_class && $urandom_range(1))
+        tb_top_tests.h.insert(0, $urandom_range(1), LONG, random_addr(0), $urandom);
+      else tb_top_tests.h.insert(1, $urandom_range(1), V6_LEN, random_addr(1), $urandom);
+      return;
+    end
+    for (int tries = 0; tries < 100; tries++) begin
+      key = tb_top_tests.h.model.random_route();
+      if (key_len(key) == 0 || tb_top_tests.h.model.class_of(key_family(key), key_len(key)) == hot_class)
+        continue;
+      if (draw < 70) tb_top_tests.h.delete_route(key_family(key), key_vrf(key), key_len(key), key_addr(key));
+      else tb_top_tests.h.modify(key_family(key), key_vrf(key), key_len(key), key_addr(key), $urandom);
+      return;
+    end
+  endtask
+
+  int side_sent = 0;
+
+  task automatic side_stream();
+    side_commands = 1;
+    while (side_commands) begin
+      tb_top_tests.h.wait_cmds();
+      if (side_commands) begin
+        side_command();
+        side_sent++;
+      end
+      @(posedge tb_top_tests.h.clk);
+    end
+  endtask
+
+  // Nothing may have entered the fault queue, and nothing may be listed as stuck
+  task automatic expect_no_fault(string phase);
+    logic [31:0] stat, head;
+    int stuck;
+    tb_top_tests.h.read_ok(REG_FAULT_STAT, stat);
+    tb_top_tests.h.read_ok(REG_FAULT_HEAD, head);
+    tb_top_tests.h.read_counter(CNT_STUCK, stuck);
+    if (stat != 0 || head != 0 || stuck != 0)
+      tb_top_tests.h.fail($sformatf("%s: FAULT_STAT %08h FAULT_HEAD %08h COUNTER STUCK %0d, expected all 0",
+                                    phase, stat, head, stuck));
+  endtask
+
+  // Flip one bit of the hot slot at a falling edge in cycle plan, then wait
+  // for the row to read back as it was. No command writes the hot bank, so
+  // only repair can write the row.
+  task automatic hot_flip(int plan, int position, output int injected, output int fixed,
+                          output int first_read);
+    bit [ROW_BITS-1:0] row, faulty;
+    flip_plan = plan;
+    hot_fixed = -1;
+    hot_first_read = -1;
+    hot_reads = 0;
+    hot_flagged = 0;
+    hot_watch = 1;
+    @(negedge tb_top_tests.h.clk);
+    while (tb_top_tests.h.cycle < plan) @(negedge tb_top_tests.h.clk);
+    if (tb_top_tests.h.cycle != plan)
+      tb_top_tests.h.fail($sformatf("flip planned for cycle %0d made in cycle %0d", plan,
+                                    tb_top_tests.h.cycle));
+    tb_top_tests.h.bd_read_row(hot_place.bank, hot_place.set, row);
+    hot_clean = row;
+    row[hot_place.way*SLOT_BITS+position] ^= 1'b1;
+    tb_top_tests.h.bd_write_row(hot_place.bank, hot_place.set, row);
+    faulty = row;
+    injected = tb_top_tests.h.cycle;
+    do begin
+      @(negedge tb_top_tests.h.clk);
+      tb_top_tests.h.bd_read_row(hot_place.bank, hot_place.set, row);
+    end while (row == faulty && tb_top_tests.h.cycle - injected < REPAIR_BOUND + 1000);
+
+    // The write came at the rising edge before this falling edge
+    fixed = tb_top_tests.h.cycle - 1;
+    hot_fixed = fixed;
+    first_read = hot_first_read;
+    if (row == faulty)
+      tb_top_tests.h.fail($sformatf("bank %0d set %0d way %0d bit %0d still flipped %0d cycles after the flip",
+                                    hot_place.bank, hot_place.set, hot_place.way, position,
+                                    tb_top_tests.h.cycle - injected));
+    else if (row != hot_clean)
+      tb_top_tests.h.fail($sformatf("bank %0d set %0d rewritten as %0h, expected %0h", hot_place.bank,
+                                    hot_place.set, row, hot_clean));
+
+    // Let the searches that read the flipped row answer
+    repeat (RESULT_LATENCY + 8) @(posedge tb_top_tests.h.clk);
+    if (first_read < 0) tb_top_tests.h.fail("no search read the flipped slot");
+    else if (fixed - first_read > REPAIR_BOUND)
+      tb_top_tests.h.fail($sformatf("bank %0d set %0d repaired %0d cycles after the first search read it, bound %0d",
+                                    hot_place.bank, hot_place.set, fixed - first_read, REPAIR_BOUND));
+    if (hot_flagged == 0) tb_top_tests.h.fail("no search that read the flipped slot carried the flag");
+  endtask
+
+  initial if (active && case_name() == "window") begin
+    int position, injected[2], fixed[2], first_read[2], flagged[2], reads[2];
+    int plan, repairs, corrected, value;
+    place_t places[$];
+    tb_top_tests.h.max_cycles = 400_000;
+    load_table(120);
+    tb_top_tests.h.search_rate = 100;
+    tb_top_tests.h.search_hit_pct = 90;
+    tb_top_tests.h.search_v6_pct = 20;
+    tb_top_tests.h.search_vrf_max = 1;
+
+    // The hot route is a leaf with one copy in the banks
+    pick(0, LEAF, LEAF, hot_key);
+    tb_top_tests.h.find_route(hot_key, places);
+    hot_place = places[0];
+    hot_row = hot_place.bank * SETS + hot_place.set;
+    hot_class = tb_top_tests.h.model.class_of(0, LEAF);
+    position = $urandom_range(SLOT_BITS - 1);
+    $display("[%0d] hot route %s in bank %0d set %0d way %0d, bit %0d to flip, stuck window %0d cycles",
+             tb_top_tests.h.cycle, key_str(hot_key), hot_place.bank, hot_place.set, hot_place.way,
+             position, STUCK_WINDOW);
+
+    expect_no_fault("before the flips");
+    tb_top_tests.h.read_counter(CNT_REPAIRS, repairs);
+    tb_top_tests.h.read_counter(CNT_CORRECTED, corrected);
+    hot_feed = 1;
+    fork
+      side_stream();
+    join_none
+    repeat (500) @(posedge tb_top_tests.h.clk);
+
+    // First flip and its repair
+    arm(1);
+    hot_flip(tb_top_tests.h.cycle + 4, position, injected[0], fixed[0], first_read[0]);
+    flagged[0] = hot_flagged;
+    reads[0] = hot_reads;
+    tb_top_tests.h.ecc_mode = 0;
+    expect_no_fault("after the first repair");
+
+    // The same bit again, its earliest read just past the window. The flag
+    // is allowed again shortly before that read.
+    plan = fixed[0] + STUCK_WINDOW + 1 + WINDOW_MARGIN;
+    while (tb_top_tests.h.cycle < fixed[0] + STUCK_WINDOW / 2) @(posedge tb_top_tests.h.clk);
+    expect_no_fault("inside the window");
+    while (tb_top_tests.h.cycle < plan - 2 * (RESULT_LATENCY + 4)) @(posedge tb_top_tests.h.clk);
+    arm(1);
+    hot_flip(plan, position, injected[1], fixed[1], first_read[1]);
+    flagged[1] = hot_flagged;
+    reads[1] = hot_reads;
+    tb_top_tests.h.ecc_mode = 0;
+
+    // A repeat would have been listed and left flipped; give it a window
+    // to show
+    repeat (STUCK_WINDOW) @(posedge tb_top_tests.h.clk);
+    side_commands = 0;
+    tb_top_tests.h.wait_cmds();
+    hot_feed = 0;
+    hot_watch = 0;
+    begin
+      bit [ROW_BITS-1:0] row;
+      tb_top_tests.h.bd_read_row(hot_place.bank, hot_place.set, row);
+      if (row != hot_clean)
+        tb_top_tests.h.fail($sformatf("bank %0d set %0d changed after its second repair: %0h, expected %0h",
+                                      hot_place.bank, hot_place.set, row, hot_clean));
+    end
+    expect_no_fault("after the second repair");
+    tb_top_tests.h.read_counter(CNT_REPAIRS, value);
+    repairs = value - repairs;
+    tb_top_tests.h.read_counter(CNT_CORRECTED, value);
+    corrected = value - corrected;
+
+    for (int i = 0; i < 2; i++)
+      $display("flip %0d at cycle %0d: first read at %0d, repaired at %0d, %0d cycles after the first read; %0d searches read it, %0d flagged",
+               i + 1, injected[i], first_read[i], fixed[i], fixed[i] - first_read[i], reads[i],
+               flagged[i]);
+    $display("second flip %0d cycles after the first repair's write, its first read %0d cycles after it (window %0d)",
+             injected[1] - fixed[0], first_read[1] - fixed[0], STUCK_WINDOW);
+    $display("COUNTER REPAIRS +%0d, CORRECTED +%0d, %0d side commands", repairs, corrected, side_sent);
+    if (repairs < 2) tb_top_tests.h.fail($sformatf("COUNTER REPAIRS moved by %0d for two repaired flips", repairs));
+    if (corrected < 2)
+      tb_top_tests.h.fail($sformatf("COUNTER CORRECTED moved by %0d for two flips read by searches", corrected));
+    if (side_sent == 0) tb_top_tests.h.fail("no command ran beside the flips");
     tb_top_tests.h.finish();
   end
 endmodule

@@ -96,14 +96,16 @@ module top_flood;
   flip_t flips[$];
   int open_flips[NUM_BANKS+2][$];
 
-  // Bits that repair has corrected, with the word it wrote back. Repair
-  // takes a second flip of a bit it has just corrected for a stuck bit, so
-  // the injector never flips such a bit again while the repair queue may
-  // still remember it. A bank slot is forgotten once it holds other
-  // contents, which only an update writes. A default entry under flips is
-  // never updated here, since no command writes those VRFs' defaults, so
-  // every correction in the default queue is a repair, and an entry is also
-  // forgotten after the queue has corrected two other entries since.
+  // Bits that repair has corrected, with the word it wrote back and the
+  // cycle in which the write was seen. Repair takes a second flip of a bit
+  // it has just corrected for a stuck bit when the flip is read within the
+  // stuck window of its write, so the injector leaves such a bit alone
+  // until more than STUCK_WINDOW cycles after it saw the write. Inside the
+  // window a bank slot is forgotten once it holds other contents, which only
+  // an update writes. A default entry under flips is never updated here,
+  // since no command writes those VRFs' defaults, so every correction in
+  // the default queue is a repair, and an entry is also forgotten after the
+  // queue has corrected two other entries since.
   typedef struct {
     int position;
     bit [SLOT_BITS-1:0] word;
@@ -114,6 +116,14 @@ module top_flood;
   int def_mended_slot[$];
   int def_mended_cycle[$];
   int blocked_draws = 0;
+
+  // Repaired bank slots, oldest first. Now and then the injector flips the
+  // corrected bit of the newest one whose window has passed, so that a
+  // second flip of a repaired bit is certain to be measured.
+  localparam int REFLIP_ODDS = 8;
+  int reflip_queue[NUM_BANKS][$];
+  int reflip_count = 0;
+  int reflip_soonest = -1;
   int watch[key_t];
   int def_watch[int];
   int flag_id[int];
@@ -181,6 +191,12 @@ module top_flood;
     return seen.num();
   endfunction
 
+  // The write was seen at a falling edge in cycle m, so it came in cycle
+  // m - 1, and a flip made now is first read in this cycle or later
+  function automatic bit in_window(int seen);
+    return tb_top_tests.h.cycle - seen <= STUCK_WINDOW;
+  endfunction
+
   function automatic bit mended_bit(int bank, int set, int way, int position,
                                     bit [SLOT_BITS-1:0] now);
     int id;
@@ -188,9 +204,29 @@ module top_flood;
     if (!mended.exists(id)) return 0;
     foreach (mended[id][i])
       if (mended[id][i].position == position && mended[id][i].word == now &&
+          in_window(mended[id][i].cycle) &&
           (bank < NUM_BANKS || def_mended_since(id, mended[id][i].cycle) < RECENT_DEPTH))
         return 1;
     return 0;
+  endfunction
+
+  // Count a flip of a bit that repair corrected, in a slot still holding the
+  // word repair wrote, once every such repair is past its window
+  function automatic void note_reflip(int bank, int set, int way, int position,
+                                      bit [SLOT_BITS-1:0] now);
+    int id, newest;
+    id = slot_id(bank, set, way);
+    if (!mended.exists(id)) return;
+    newest = -1;
+    foreach (mended[id][i])
+      if (mended[id][i].position == position && mended[id][i].word == now) begin
+        if (in_window(mended[id][i].cycle)) return;
+        if (mended[id][i].cycle > newest) newest = mended[id][i].cycle;
+      end
+    if (newest < 0) return;
+    reflip_count++;
+    if (reflip_soonest < 0 || tb_top_tests.h.cycle - newest + 1 < reflip_soonest)
+      reflip_soonest = tb_top_tests.h.cycle - newest + 1;
   endfunction
 
   function automatic void note_mended(int id);
@@ -200,7 +236,7 @@ module top_flood;
     if (flips[id].is_default) begin
       def_mended_slot.push_back(key);
       def_mended_cycle.push_back(tb_top_tests.h.cycle);
-    end
+    end else reflip_queue[flips[id].bank].push_back(id);
   endfunction
 
   // A route in the overflow store or the default table counts as one copy
@@ -411,18 +447,45 @@ module top_flood;
     return count;
   endfunction
 
+  // The newest repaired slot of a bank whose window has passed, drawn now
+  // and then, or -1. Older slots are dropped with it, and the slot must be
+  // free of open flips and watched searches.
+  function automatic int next_reflip(int bank);
+    int id;
+    id = -1;
+    if (reflip_queue[bank].size() == 0 || $urandom_range(REFLIP_ODDS - 1) != 0) return -1;
+    for (int i = reflip_queue[bank].size() - 1; i >= 0 && id < 0; i--)
+      if (!in_window(flips[reflip_queue[bank][i]].fixed + 1)) begin
+        id = reflip_queue[bank][i];
+        repeat (i + 1) void'(reflip_queue[bank].pop_front());
+      end
+    if (id < 0) return -1;
+    if (watch.exists(search_key(flips[id].family, flips[id].vrf, flips[id].addr))) return -1;
+    foreach (open_flips[bank][i]) if (flips[open_flips[bank][i]].set == flips[id].set) return -1;
+    return id;
+  endfunction
+
   // Single-bit flip in a row that one search will read: the search's own
-  // set in the bank, for an address inside a committed route half the time
+  // set in the bank, for an address inside a committed route half the time,
+  // or a repaired bit flipped again
   task automatic flip_row(int bank, bit queue_search);
     flip_t flip;
     bit [ROW_BITS-1:0] row;
     int c;
+    int again;
     key_t key;
     c = tb_top_tests.h.bank_owner[bank];
     flip.is_default = 0;
     flip.family = c >= FAMILY_CLASSES;
     flip.bank = bank;
-    for (int tries = 0; tries < 100; tries++) begin
+    again = next_reflip(bank);
+    if (again >= 0) begin
+      flip.vrf = flips[again].vrf;
+      flip.addr = flips[again].addr;
+      flip.set = flips[again].set;
+      key = search_key(flip.family, flip.vrf, flip.addr);
+    end
+    else for (int tries = 0; tries < 100; tries++) begin
       bit taken;
       flip.vrf = $urandom_range(VRF_MAX);
       flip.addr = random_addr(flip.family);
@@ -445,13 +508,21 @@ module top_flood;
       if (!taken) break;
       if (tries == 99) return;
     end
-    flip.way = $urandom_range(WAYS - 1);
+    flip.way = again >= 0 ? flips[again].way : $urandom_range(WAYS - 1);
 
-    // Read, flip and write back in one step, so that no write slips between
+    // Read, flip and write back in one step, so that no write slips between.
+    // A slot updated since its repair is no longer a re-flip.
     @(negedge tb_top_tests.h.clk);
     tb_top_tests.h.bd_read_row(bank, flip.set, row);
     flip.position = -1;
-    for (int tries = 0; tries < 4 * SLOT_BITS && flip.position < 0; tries++) begin
+    if (again >= 0) begin
+      if (row[flip.way*SLOT_BITS+:SLOT_BITS] != flips[again].clean ||
+          mended_bit(bank, flip.set, flip.way, flips[again].position,
+                     row[flip.way*SLOT_BITS+:SLOT_BITS]))
+        return;
+      flip.position = flips[again].position;
+    end
+    else for (int tries = 0; tries < 4 * SLOT_BITS && flip.position < 0; tries++) begin
       flip.position = $urandom_range(SLOT_BITS - 1);
       if (mended_bit(bank, flip.set, flip.way, flip.position, row[flip.way*SLOT_BITS+:SLOT_BITS]))
       begin
@@ -461,6 +532,7 @@ module top_flood;
       end
     end
     if (flip.position < 0) return;
+    note_reflip(bank, flip.set, flip.way, flip.position, row[flip.way*SLOT_BITS+:SLOT_BITS]);
     flip.clean = row[flip.way*SLOT_BITS+:SLOT_BITS];
     row[flip.way*SLOT_BITS+flip.position] ^= 1'b1;
     tb_top_tests.h.bd_write_row(bank, flip.set, row);
@@ -504,6 +576,7 @@ module top_flood;
       end
     end
     if (flip.position < 0) return;
+    note_reflip(flip.bank, vrf, 0, flip.position, SLOT_BITS'(entry));
     flip.clean = SLOT_BITS'(entry);
     entry[flip.position] ^= 1'b1;
     tb_top_tests.h.bd_write_def(family, vrf, entry);
@@ -956,6 +1029,19 @@ module top_flood;
       tb_top_tests.h.fail($sformatf("OVF_COUNT %0d outside %0d to %0d", overflow, certain, possible));
   endtask
 
+  // Every flip is single and no bit is flipped again inside its window, so
+  // nothing may enter the fault queue or a stuck list
+  task automatic check_no_fault();
+    logic [31:0] stat, head;
+    int stuck;
+    tb_top_tests.h.read_ok(REG_FAULT_STAT, stat);
+    tb_top_tests.h.read_ok(REG_FAULT_HEAD, head);
+    tb_top_tests.h.read_counter(CNT_STUCK, stuck);
+    $display("FAULT_STAT %08h, FAULT_HEAD %08h, COUNTER STUCK %0d", stat, head, stuck);
+    if (stat != 0 || head != 0 || stuck != 0)
+      tb_top_tests.h.fail("the fault queue or a stuck list took a slot under single-bit flips");
+  endtask
+
   task automatic print_commands();
     string names[8];
     names = '{"", "INSERT", "DELETE", "MODIFY", "READ_SLOT", "WRITE_SLOT", "FLUSH_VRF", ""};
@@ -975,6 +1061,10 @@ module top_flood;
                where(worst_repair_id));
     $display("reports dropped %0d, searches checked for the flag %0d", drops_seen, flag_checks);
     $display("bits left alone because repair had just corrected them: %0d draws", blocked_draws);
+    if (reflip_count > 0)
+      $display("re-flips of a repaired bit after its stuck window: %0d, the soonest %0d cycles after the repair's write (window %0d)",
+               reflip_count, reflip_soonest, STUCK_WINDOW);
+    else $display("re-flips of a repaired bit after its stuck window: none");
     if (worst_from_flip >= 0)
       $display("flips never dropped: worst %0d cycles from the flip to its correction, reporting read at most %0d cycles after the flip",
                worst_from_flip, worst_report_delay);
@@ -1060,8 +1150,10 @@ module top_flood;
              tb_top_tests.h.accept_window_min, tb_top_tests.h.accept_windows);
     if (tb_top_tests.h.accept_window_min < 15)
       tb_top_tests.h.fail("fewer than 15 accepts in a 16-cycle window");
+    check_no_fault();
     if (repaired_count == 0) tb_top_tests.h.fail("no flip was repaired in place");
     if (flag_checks == 0) tb_top_tests.h.fail("no search read a flipped row");
+    if (reflip_count == 0) tb_top_tests.h.fail("no repaired bit was flipped again after its stuck window");
     tb_top_tests.h.finish();
   end
 
@@ -1222,6 +1314,7 @@ module top_flood;
 
     tb_top_tests.h.measure_accept = 0;
     print_flips();
+    check_no_fault();
     tb_top_tests.h.finish();
   end
 
@@ -1346,7 +1439,9 @@ module top_flood;
              tb_top_tests.h.accept_window_min, tb_top_tests.h.accept_windows);
     if (tb_top_tests.h.accept_window_min < 15)
       tb_top_tests.h.fail("fewer than 15 accepts in a 16-cycle window");
+    check_no_fault();
     if (repaired_count == 0) tb_top_tests.h.fail("no flip was repaired in place");
+    if (reflip_count == 0) tb_top_tests.h.fail("no repaired bit was flipped again after its stuck window");
     tb_top_tests.h.finish();
   end
 endmodule
