@@ -45,9 +45,10 @@ Departures from the requirements
   a stuck bit and is not corrected in place, against the 4,096-cycle figure of
   use case 4. The slot reads corrected with the error flag and stays in the
   fault queue until software or an update rewrites it. A second flip of that
-  bit read after the window is repaired in place like any flip (top_ecc,
-  ``ecc_stuck``). The flood injectors still leave a just-corrected bit alone
-  inside the window, so no random test measures the case within it.
+  bit read after the window is repaired in place like any flip
+  (top_ecc_window, ecc_stuck, and 6,451 such re-flips in ``make flood``). The
+  flood injectors still leave a just-corrected bit alone inside the window, so
+  no random test measures the case within it.
 - A flip that lands in a row between a flush's write and its check read is
   reported as a stuck slot and put on the known-poison list until a
   WRITE_SLOT clears it, so it is not corrected in place, against the

@@ -177,6 +177,11 @@ top_ecc      Use case 4. Single-bit flips in slots holding IPv4 and IPv6
              A double-bit flip in a default entry, which then counts as
              absent, and a write of the other family's default of that VRF,
              which must leave the bad entry flagged and listed.
+             ``top_ecc_window`` flips one bit of a hot slot, lets the
+             repair's write pass, and flips the same bit again so that its
+             first read comes just after the stuck window (STUCK_WINDOW + 3
+             cycles). Both flips must be repaired in place within 4,096
+             cycles, and the fault queue and COUNTER STUCK stay at 0.
 top_mgmt     Use case 5. Register reset values, DECERR and SLVERR rules, the
              enable check (overlap, bank of a disabled class), density_warn,
              class writes refused while enabled, counters against the
@@ -196,12 +201,14 @@ top_flood    Single-bit flips injected without pause across many rows of every
              from its last beat, every flip must be corrected in place within
              4,096 cycles of the first search certain to read it (measured
              again from a later read when its report was dropped), and
-             DEF_CMD accesses within their stated wait. The injector never
-             flips a bit that repair has corrected again while the slot still
-             holds the word repair wrote, because the specification takes
-             such a second flip for a stuck bit. For default entries, which
-             these tests never update, a bit becomes free again once two
-             other default entries have been corrected since.
+             DEF_CMD accesses within their stated wait. Inside the stuck
+             window of a repair the injector leaves the corrected bit alone
+             while the slot still holds the word repair wrote, because the
+             specification takes such a second flip for a stuck bit. Once
+             the window has passed, one flip in eight goes back to the
+             corrected bit of the bank's newest repaired slot, and the flood
+             and scrub cases fail if none did. Every case ends with an empty
+             fault queue and COUNTER STUCK at 0.
              ``top_flood_defaults`` flips both default entries of one VRF and
              has one scrub read find them, idle and under load, then two
              searches. ``top_flood_scrub`` checks the scrub pass time under
@@ -324,7 +331,13 @@ of reports follow, a probe search at every offset from ten cycles before to
 three after the repair's write (only reads after the write may list the
 slot), a flip of another bit of a repaired or listed slot, updates between
 the repair and the repeat, the memory of two corrected slots per queue, a
-full stuck list and a full fault queue, and stuck default entries.
+full stuck list and a full fault queue, and stuck default entries. Three
+cases cover the stuck window: the same bit flipped again so that it is read
+one cycle after the window (repaired as a fresh flip, no STUCK entry, no
+listing), read at 7/8 of the window (stuck, as before), and a stuck bit read
+once every window plus a few cycles (one repair a read, never listed, while
+flips in other banks keep their 4,096-cycle bound). At the reduced size the
+first two run at every phase of the age tick.
 ``csr_fault`` runs the fault queue against a queue model for 200,000 random
 cycles, with pops, pushes of the head's slot and pushes into a full queue.
 
