@@ -13,6 +13,13 @@ REDUCED_PARAMS := NUM_BANKS=2 SET_BITS=3 WAYS=2 V4_BITS=8 V6_BITS=8 \
 # The pnr size of syn/config.mk
 PNR_PARAMS     := NUM_BANKS=2 SET_BITS=9 VRF_BITS=9 OVF_DEPTH=16
 
+# ACL units that the search path does not instantiate yet. lint and elab take
+# each of them as a top of its own, at the full and the reduced size.
+ACL_FILELIST       := rtl/wtn_acl.f
+ACL_TOPS           := wtn_acl_hash wtn_acl_class wtn_acl_match wtn_acl_pack wtn_acl_unpack \
+                      wtn_cmp_acl wtn_acl_ovf
+ACL_REDUCED_PARAMS := $(REDUCED_PARAMS) ACL_ID_BITS=2 RANGE_CHECKERS=2 ACL_OVF_DEPTH=4
+
 # Test fragments
 TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
@@ -148,6 +155,9 @@ lint_sharing   = $(foreach test,$(TESTS),$(if $(filter $(call lint_key,$(1)),$(c
 lint:
 	@status=0; \
 	scripts/lint.sh $(TOP) $(FILELIST) $(REDUCED_PARAMS) || status=1; \
+	for top in $(ACL_TOPS); do \
+	  scripts/lint.sh $$top $(ACL_FILELIST) $(ACL_REDUCED_PARAMS) || status=1; \
+	done; \
 	$(MAKE) --no-print-directory -k -j$(NPROC) -Otarget $(addprefix lint-tb-,$(LINT_TB_TESTS)) \
 	  || status=1; \
 	echo "lint tb: $(words $(LINT_TB_TESTS)) slang runs for the $(words $(TESTS)) registered tests"; \
@@ -158,7 +168,12 @@ lint-tb-%: FORCE
 	  LINT_SHARED='$(filter-out $*,$(call lint_sharing,$*))' scripts/lint_tb.sh $*
 
 elab:
-	@scripts/elab.sh $(TOP) $(FILELIST) $(REDUCED_PARAMS)
+	@status=0; \
+	scripts/elab.sh $(TOP) $(FILELIST) $(REDUCED_PARAMS) || status=1; \
+	for top in $(ACL_TOPS); do \
+	  scripts/elab.sh $$top $(ACL_FILELIST) $(ACL_REDUCED_PARAMS) || status=1; \
+	done; \
+	exit $$status
 
 # SymbiYosys proofs at the reduced size, every dv/formal/*/*.sby, and the
 # deeper ones in dv/formal/*/long, too long for CI

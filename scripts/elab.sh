@@ -7,6 +7,10 @@ filelist=$2
 shift 2
 reduced=("$@")
 
+# Logs and lines of a top other than wtn_top carry its name
+tag=""
+[ "$top" = wtn_top ] || tag="$top-"
+
 logdir=${BUILD_DIR:-build}/elab
 mkdir -p "$logdir"
 failures=0
@@ -14,7 +18,7 @@ failures=0
 # The full configuration reads in well under a minute because the bank
 # arrays stay as memory cells, so we check both sizes.
 elaborate() {
-  local label=$1
+  local label=$tag$1
   shift
   local log=$logdir/$label.log
   local params=()

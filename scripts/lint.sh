@@ -7,12 +7,16 @@ filelist=$2
 shift 2
 reduced=("$@")
 
+# Logs and lines of a top other than wtn_top carry its name
+tag=""
+[ "$top" = wtn_top ] || tag="$top-"
+
 logdir=${BUILD_DIR:-build}/lint
 mkdir -p "$logdir"
 failures=0
 
 check() {
-  local label=$1
+  local label=$tag$1
   shift
   local log=$logdir/$label.log
   if "$@" >"$log" 2>&1; then

@@ -259,7 +259,7 @@ module tb_ecc #(
     return id >= DEF_ID_BASE ? DEF_QUEUE : id / (SETS * WAYS);
   endfunction
 
-  function automatic int count_of(ref int counts[int], input int id);
+  function automatic int count_of(const ref int counts[int], input int id);
     return counts.exists(id) ? counts[id] : 0;
   endfunction
 
