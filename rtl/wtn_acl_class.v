@@ -42,7 +42,7 @@ module wtn_acl_class #(
   // Bank ownership as {owned, class[3:0]}. Local until the shared BO_BITS
   // grows to this width.
   localparam OWNER_BITS = OWNER_CLASS_BITS + 1;
-  localparam ACL_CLASS_BITS = 2;
+  localparam ACL_CLASS_BITS = $clog2(NUM_ACL_CLASSES);
   localparam OWNER_PAD = OWNER_CLASS_BITS - ACL_CLASS_BITS;
   localparam [OWNER_CLASS_BITS-1:0] ACL_OWNER_FIRST = ACL_OWNER_BASE[OWNER_CLASS_BITS-1:0];
   localparam [LEN_BITS-1:0] V6_HALF_LEN = V6_HALF[LEN_BITS-1:0];

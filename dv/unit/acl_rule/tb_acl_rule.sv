@@ -670,6 +670,7 @@ module tb_acl_rule #(
       acl_key_t key;
       acl_row_t row;
       bit [WAYS*2-1:0] err;
+      bit [31:0] saved_checker;
 
       full_pools(sport_pool, dport_pool);
 
@@ -824,6 +825,15 @@ module tb_acl_rule #(
       add_search("source checker 1", stored_row(stored), '0, search, sport_pool, dport_pool, 1, 1,
                  1);
 
+      // Checker number RANGE_CHECKERS, whose low bits name checker 0, with
+      // checker 0 holding the port for this case only
+      saved_checker = sport_pool[0];
+      sport_pool[0] = sport_pool[1];
+      stored.sport = 16'(RANGE_CHECKERS);
+      add_search("source checker RANGE_CHECKERS", stored_row(stored), '0, search, sport_pool,
+                 dport_pool, 1, 1, 0);
+      sport_pool[0] = saved_checker;
+
       // A checker holding no port, and no ports against specs other than any
       dport_pool[RANGE_CHECKERS-1] = RANGE_RESET;
       add_search("checker at its reset value", rule_row(rule), '0, search, sport_pool, dport_pool,
@@ -850,6 +860,11 @@ module tb_acl_rule #(
       add_search("prefix bit past the length", stored_row(stored), '0, search, sport_pool,
                  dport_pool, 1, 1, 1);
       add_identity("prefix bit past the length", stored_row(stored), '0, rule.key, 1, 1, 0);
+      stored = rule_stored(rule);
+      stored.src[ADDR_BITS-V4_BITS] = 1'b1;
+      add_search("source bit past the length", stored_row(stored), '0, search, sport_pool,
+                 dport_pool, 1, 1, 1);
+      add_identity("source bit past the length", stored_row(stored), '0, rule.key, 1, 1, 0);
       key = rule.key;
       key.proto_exact = 0;
       stored = rule_stored(make_rule(key, 1, 1));
