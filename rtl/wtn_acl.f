@@ -4,6 +4,8 @@ rtl/wtn_first_set.v
 rtl/wtn_prefix_care.v
 rtl/wtn_prio_pick.v
 rtl/wtn_prio_level.v
+rtl/wtn_acl_mask.v
+rtl/wtn_acl_range.v
 rtl/wtn_acl_hash.v
 rtl/wtn_acl_class.v
 rtl/wtn_acl_match.v

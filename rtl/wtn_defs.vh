@@ -414,6 +414,9 @@ localparam        REG_ACL_LEN_OFF    = 8;
 localparam [11:0] REG_SRC_RANGE_BASE = 12'h400;
 localparam [11:0] REG_DST_RANGE_BASE = 12'h480;
 localparam [31:0] RANGE_RESET        = 32'h0000_FFFF;
+localparam        RANGE_REG_BITS     = 32;
+localparam        RANGE_LO_LSB       = 0;
+localparam        RANGE_HI_LSB       = 16;
 localparam [15:0] VERSION_MINOR_ACL  = 16'd1;
 
 // ACL register fields
