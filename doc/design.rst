@@ -1106,7 +1106,27 @@ wtn_acl_class     wtn_ins, wtn_del    -                ACL class and banks of a 
 wtn_acl_ovf       wtn_top             -                ACL overflow store, compared in cycle 3
                                                        and reduced in cycles 4 to 6
 wtn_acl_ovf_entry wtn_acl_ovf         -                one ACL overflow entry and its compares
+wtn_acl_match     wtn_cmp_acl,        -                one normalized rule against a search
+                  wtn_acl_ovf_entry
+wtn_acl_mask      wtn_key             -                one bank's material masked by its owner's
+                                                       ACL class
+wtn_acl_range     wtn_key             -                one port against every checker of a pool
+wtn_prefix_care   wtn_acl_ovf_entry   -                care mask of a prefix from its length
+wtn_prio_pick     wtn_prio_level,     COUNT,           highest priority among COUNT candidates,
+                  wtn_acl_ovf         PRIO_BITS,       lowest index on a tie
+                                      PAYLOAD_BITS
+wtn_prio_level    wtn_acl_ovf         INPUTS, OUTPUTS, one level of priority picks, GROUP
+                                      GROUP, PRIO_BITS inputs to each output
+                                      PAYLOAD_BITS
 ================= =================== ================ ==========================================
+
+The leaf modules above are written and pass their unit tests (acl_hash,
+acl_class, acl_rule, acl_ovf and acl_key under ``dv/unit``), and ``make
+lint`` and ``make elab`` take each of them as a top of its own from
+``rtl/wtn_acl.f``. No unit of the search path instantiates them yet. The
+widths that depend on the ACL parameters are in ``rtl/wtn_acl_defs.vh``,
+which the ACL modules include after ``wtn_defs.vh``, until step 1 below gives
+every module the ACL parameters and the widths move into ``wtn_defs.vh``.
 
 The common parameter set grows by ACL_ID_BITS, RANGE_CHECKERS and
 ACL_OVF_DEPTH (full defaults 8, 16 and 32), which every module takes after
@@ -1269,8 +1289,8 @@ every entry compares itself against the slot's key and the range hits for a
 search, and checks its identity against the key for ACL_KEY and
 ACL_OVF_UPDATE.
 Writes, updates and flushes land at the end of cycle 3. Cycles 4 and 5 reduce
-the match vector four to one with wtn_ovf_level, cycle 6 picks the last with
-wtn_len_pick, and wtn_first_set finds the first free entry in cycle 4. Cycle
+the match vector four to one with wtn_prio_level, cycle 6 picks the last with
+wtn_prio_pick, and wtn_first_set finds the first free entry in cycle 4. Cycle
 4 takes the priorities and results straight from the entries, which still
 hold the slot's cycle-3 state, as in wtn_ovf. At the reduced and pnr sizes (4
 entries) cycle 4 already gives one candidate and the later levels pass it on.
@@ -1311,10 +1331,11 @@ cells and 1,270 ps at the slow corner after mapping, beside the route compare
 of the same cycle.
 
 Priority arbitration (cycles 7 to 11). wtn_arb reduces the 16 bank results
-to 4 in cycle 7 with wtn_ovf_level, and in cycle 8 picks among the four groups
-and the ACL overflow result with wtn_len_pick, the ACL overflow store last on
-a tie. Both modules gain a KEY_BITS parameter (default LEN_BITS), so the
-route instances do not change and the ACL ones compare 16-bit priorities. In
+to 4 in cycle 7 with wtn_prio_level, and in cycle 8 picks among the four
+groups and the ACL overflow result with wtn_prio_pick, the ACL overflow store
+last on a tie. These are the priority versions of wtn_ovf_level and
+wtn_len_pick that the ACL overflow store already uses, so the route
+instances do not change. In
 sketches a 4:1 pick of 16-bit keys with a 20-bit payload took 730 generic
 cells and 753 ps, and a 5:1 pick 1,140 cells and 777 ps. A 17:1 pick in one
 cycle would also fit (1,102 ps) but took 12,420 cells, so we keep the two
@@ -1674,7 +1695,13 @@ s7_exact_hit    out   1                  ACL_KEY found the identity
 s7_free_hit     out   1                  an entry is free
 s7_free_idx     out   ACL_OVF_IDX_BITS   the lowest free entry
 s7_count        out   ACL_OVF_CNT_BITS   valid entries
-s7_rd_*         out   as the entry       ACL_OVF_READ entry
+s7_rd_valid     out   1                  ACL_OVF_READ entry: valid
+s7_rd_family    out   1                  family
+s7_rd_len       out   LEN_BITS           destination length
+s7_rd_addr      out   ADDR_BITS          destination prefix
+s7_rd_key       out   ACL_KEY_BITS       the rest of the rule, l4_valid read as 0
+s7_rd_prio      out   16                 priority
+s7_rd_result    out   NH_BITS            result
 count           out   ACL_OVF_CNT_BITS   live count for ACL_OVF_COUNT
 =============== ===== ================== ==========================================
 

@@ -16,6 +16,18 @@ when it passes again.
 
 No test or proof is listed at present.
 
+Features not yet built
+----------------------
+
+- ACL classification, the first of the later features, is specified for
+  version 1.1 (interface specification, ACL classification) but the block
+  does not have it. Its leaf units (the set function, material mask, range
+  checkers, class choice, rule layout and compare, and the ACL overflow store)
+  are in ``rtl/wtn_acl.f`` with their unit tests, lint and elaboration, and
+  an independent review of them found no functional fault. No unit of
+  ``wtn_top`` instantiates them, so no search, command or register reaches
+  them, and none of the ACL figures has been measured.
+
 Sign-off
 --------
 
