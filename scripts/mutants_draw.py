@@ -47,6 +47,19 @@ UNIT_TESTS = {
     "wtn_skew": "key",
     "wtn_slot_pipe": "top_smoke_reduced",
     "wtn_top": "top_smoke_reduced",
+    "wtn_acl_class": "acl_class",
+    "wtn_acl_hash": "acl_hash",
+    "wtn_acl_mask": "acl_key",
+    "wtn_acl_match": "acl_rule",
+    "wtn_acl_ovf": "acl_ovf",
+    "wtn_acl_ovf_entry": "acl_ovf",
+    "wtn_acl_pack": "acl_rule",
+    "wtn_acl_range": "acl_key",
+    "wtn_acl_unpack": "acl_rule",
+    "wtn_cmp_acl": "acl_rule",
+    "wtn_prefix_care": "acl_ovf",
+    "wtn_prio_level": "acl_ovf",
+    "wtn_prio_pick": "acl_ovf",
 }
 
 CONTROL_NAMES = re.compile(
