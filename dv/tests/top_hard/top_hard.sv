@@ -559,7 +559,11 @@ module top_hard;
   endtask
 
   // Searches of every faulty entry, in rounds far enough apart for repair
-  // to finish between them
+  // to finish between them. The rounds also stay within the stuck window, so
+  // the stuck entry is read again before its repair is forgotten, as in a hot
+  // row.
+  localparam int ROUND_GAP = (STUCK_WINDOW / 2 < 1000) ? STUCK_WINDOW / 2 : 1000;
+
   task automatic search_faults(int rounds);
     for (int round = 0; round < rounds; round++) begin
       foreach (flips[k])
@@ -568,7 +572,7 @@ module top_hard;
                                           key_family(flips[k].block)));
       search_stuck();
       tb_top_tests.h.wait_results();
-      repeat (1000) @(posedge tb_top_tests.h.clk);
+      repeat (ROUND_GAP) @(posedge tb_top_tests.h.clk);
     end
   endtask
 

@@ -160,6 +160,7 @@ module tb_wtn_acl_ovf #(
   class expect_c;
     slot_t slot;
     acl_answer_t answers[$];
+    acl_answer_t lowest;
     bit exact_hit;
     bit free_hit;
     int free_idx;
@@ -489,6 +490,19 @@ module tb_wtn_acl_ovf #(
         hits += int'(exp.answers[0].acl_hit);
         ties += int'(exp.answers.size() > 1);
         l4_invalid += int'(!slot.packet.l4_valid);
+
+        // The unit's own tie rule (design, wtn_acl_ovf ports): the lowest
+        // entry of the highest priority, by a scan in entry order
+        exp.lowest = ACL_MISS;
+        foreach (model.ovf_slots[e])
+        if (acl_match(
+                model.ovf_slots[e].key,
+                slot.packet,
+                model.checkers[POOL_SPORT],
+                model.checkers[POOL_DPORT]
+            ) && (!exp.lowest.acl_hit ||
+                  model.ovf_slots[e].acl_priority > exp.lowest.acl_priority))
+          exp.lowest = '{1'b1, model.ovf_slots[e].acl_result, model.ovf_slots[e].acl_priority};
         foreach (model.ovf_slots[e])
         if (acl_match(
                 model.ovf_slots[e].key,
@@ -584,6 +598,19 @@ module tb_wtn_acl_ovf #(
                    exp.answers[0]
                ),
                exp.answers.size() > 1 ? " or a tie" : ""
+               ));
+        else if (answer != exp.lowest)
+          fail($sformatf(
+               "search %s: got %s, the lowest entry of the top priority gives %s",
+               packet_str(
+                   slot.packet
+               ),
+               acl_answer_str(
+                   answer
+               ),
+               acl_answer_str(
+                   exp.lowest
+               )
                ));
       end else if (slot.op == MOP_ACL_KEY) begin
         if (seen.exact_hit !== exp.exact_hit)
