@@ -672,6 +672,19 @@ equivalent (m55). In the last ``.ci/run`` on a clean clone the 31 rows took
 ``engines_full`` and the other engines rows run with ``make mutants
 MUTANT_IDS=all``.
 
+The ACL leaf units joined the table with their unit tests, in one draw of 20
+rows over their thirteen files (``scripts/mutants_draw.py 20 --per-unit``,
+m67 to m86, 10 control and 10 data), committed before any run. Each row is
+on the full-size unit test of its file (acl_key, acl_class, acl_rule or
+acl_ovf), since some faults of an IPv4 width only show where V4_BITS is less
+than V6_BITS. The first run, ``make mutants`` with these IDs, caught 19 and
+left m86 alive. m86 makes a later entry of the ACL overflow store win a tie
+of equal priorities, which the interface specification allows, but the
+store's own port table (design, ACL classification) gives the lowest entry,
+so the acl_ovf bench now checks that rule by its own scan of the entries, and
+m86 is caught. Eight of the rows, one for each ACL file of more than 100
+lines, joined the CI rows, which makes 39 with 19 control rows.
+
 Cover points
 ------------
 
