@@ -17,30 +17,34 @@ pnr      NUM_BANKS 2, SET_BITS 9, VRF_BITS 9, OVF_DEPTH 16       ``make pnr``, u
 ======== ======================================================= ===============================================
 
 At full size the whole design is synthesized and timed before placement by
-``make synth``. On the present RTL it maps to 469,853 cells and 860,610.2 um2,
-most of it in the 544 fakeram7 macros. The run took 26 minutes at a peak of
-5.1 GB beside one layout. Its worst setup slack at WC is +917.1 ps and no path
-fails, so no RTL change was needed for timing. The run before the last three
-changes of the RTL mapped to 443,966 cells with the same worst slack. The
-stuck-slot rule has since added its lists to every repair queue of
-``wtn_ecc`` and the syndrome registers to ``wtn_cmp``.
+``make synth``. On the present RTL, with the stuck window, it maps to 469,998
+cells and 860,650.5 um2, most of it in the 544 fakeram7 macros. The run took
+58 minutes at a peak of 5.0 GB beside simulations and proofs at a load of 4
+to 13. Its worst setup slack at WC is +917.1 ps and no path fails, so no RTL
+change was needed for timing. The release RTL before the stuck window mapped
+to 469,853 cells with the same worst slack, and the run before the last three
+changes of the release RTL to 443,966 cells. The stuck-slot rule had added
+its lists to every repair queue of ``wtn_ecc`` and the syndrome registers to
+``wtn_cmp``.
 
 ==================================================================== ==========
 Worst paths                                                          Slack (ps)
 ==================================================================== ==========
 ``wtn_slot_pipe`` write row to the RAM write data of every bank      +917.1
-``wtn_slot_pipe`` search VRF to ``wtn_arb``, flop to flop            +1,123.1
-``wtn_ecc`` poison list to its lost-fault count                      +1,223.4
-``wtn_cmp`` error report to the walk's row register in ``wtn_ins``   +1,372.3
+``wtn_slot_pipe`` search VRF to ``wtn_arb``, flop to flop            +1,151.6
+``s_search_valid`` to the search counters of ``wtn_csr``             +1,239.7
+``wtn_ecc`` poison list to its lost-fault count                      +1,324.5
+``wtn_cmp`` error report to the walk's row register in ``wtn_ins``   +1,396.9
 ==================================================================== ==========
 
 The first path fans out to the RAMs of all 16 banks, which gives its flop a
 2.2 ns clock-to-output delay before buffering, and its endpoints fill the plain
 report. So ``syn/sta.tcl`` also reports the 200 worst paths into flops. The
-other three groups hold all of them, the last at +1,398.3 ps, so every other
-path, the glue of ``wtn_top`` among them, has more slack.
+other four groups hold all of them (147 of them the last group), the last at
++1,396.9 ps, so every other path, the glue of ``wtn_top`` among them, has more
+slack. The input path takes the maximum input delay of the SDC, 625 ps.
 
-The pnr size synthesizes whole to 120,709 cells (``make synth-pnr``), well
+The pnr size synthesizes whole to 120,946 cells (``make synth-pnr``), well
 past the 40,000 cells at which the flow takes a block at reduced sizes or unit
 by unit, and a layout of that size needs more memory and time than a flow run
 of a few hours on one 8-core machine allows. So ``make pnr`` lays out each of
@@ -286,13 +290,13 @@ Results
 ================================================ ============================================ ==========================
 Figure                                           Measured                                     Make target
 ================================================ ============================================ ==========================
-pnr size, whole, before placement                120,709 cells, 31,021.5 um2, 24 macros,      ``make synth-pnr``
-                                                 worst setup slack +1,578.6 ps at WC, TNS 0,
-                                                 5 minutes at a peak of 1.3 GB
+pnr size, whole, before placement                120,946 cells, 31,062.5 um2, 24 macros,      ``make synth-pnr``
+                                                 worst setup slack +1,528.8 ps at WC, TNS 0,
+                                                 10 minutes at a peak of 1.3 GB
 gate_rtl                                         passes, 3,135 searches, 2,321 hits,          ``make gatesim``
                                                  799 misses, 0 errors
 gate_smoke on the netlist above                  passes, 3,135 searches, 2,321 hits,          ``make gatesim``
-                                                 799 misses, 0 errors, 174 s to build the
+                                                 799 misses, 0 errors, 316 s to build the
                                                  model and run
 gate_reset on that netlist                       passes, s_search_ready rises 516 cycles      ``make gatesim``
                                                  after reset (init sweep of 512 sets)
@@ -301,11 +305,11 @@ netlist against RTL                              not proved in full, 21,447 of 2
                                                  stage 6 undecided
 ================================================ ============================================ ==========================
 
-The netlist of the first four rows is that of the present RTL, with the
-stuck-slot rule. ``make synth-pnr`` and ``make gatesim`` were run again after
-``rtl/wtn_defs.vh`` gained the constants of the ACL specification, which no
-module of version 1.0 uses, and gave the same netlist figures and the same
-three passes. The equivalence figures were taken on an older netlist, of
+The netlist of the first four rows is that of the present RTL, with the stuck
+window of the stuck-slot rule. The window's ages and tick added 237 cells to
+the 120,709 of the netlist before it, which had given the same three passes
+(gate_smoke then took 174 s). The ACL units in ``rtl/wtn_acl.f`` are not part
+of ``wtn_top`` yet, so no netlist holds them. The equivalence figures were taken on an older netlist, of
 the RTL before the refusal of DEF_ADDR and DEF_DATA writes while a default
 access is busy and before the stuck-slot rule (118,064 cells). Its wtn_cmp
 lacks the syndrome registers of the present one, so those figures say nothing
@@ -315,12 +319,19 @@ netlists between them too, with the same counts.
 Unit layouts
 ------------
 
-All twelve units were laid out on the present RTL into one work folder by the
-per-unit target of ``make pnr`` (``make pnr-unit-<unit> PNR_CORES=3``), two at
-a time from a queue, largest first, beside at most two simulations or the
-full-size synthesis, at a load of 4 to 12 on the 8-core machine.
-``scripts/pnr_report.py`` then printed all twelve from that folder, as
-``make pnr`` does at its end, and every unit passed every criterion. The
+All twelve units were laid out on the RTL of release 1.0 into one work
+folder by the per-unit target of ``make pnr`` (``make pnr-unit-<unit>
+PNR_CORES=3``), two at a time from a queue, largest first, beside at most two
+simulations or the full-size synthesis, at a load of 4 to 12 on the 8-core
+machine. ``scripts/pnr_report.py`` then printed all twelve from that folder,
+as ``make pnr`` does at its end, and every unit passed every criterion. The
+stuck window then changed wtn_ecc (its wtn_ecc_stuck), and wtn_ecc was laid
+out again on the present RTL by the same target, beside two simulations and
+the proofs at a load of 5 to 9, and passed every criterion at the first try;
+its row below is that layout (13,178 cells, +1,066.7 ps and +79.3 ps at WC
+before). The other eleven units have not changed since their layouts, apart
+from constants in ``rtl/wtn_defs.vh`` that only wtn_ecc_stuck and the ACL
+units use. The
 minutes are wall time of the flow's steps and the peak is the largest memory
 of any step.
 
@@ -332,7 +343,7 @@ wtn_bank       6,559.4  40.5   1,853  4      +2,269.0 +34.8   +2,371.3 +13.3   2
 wtn_cmd        578.8    43.4   4,099  0      +1,603.7 +66.3   +1,752.4 +47.1   4,352  0        0     6.2     3,771
 wtn_arb        2,322.8  41.1   5,842  16     +1,418.2 +37.0   +1,794.0 +8.7    6,362  0        0     10.7    3,324
 wtn_slot_pipe  1,511.6  48.2   7,426  0      +2,002.8 +35.0   +2,236.0 +24.2   8,430  0        0     10.8    3,563
-wtn_ecc        1,752.9  41.6   13,178 0      +1,066.7 +79.3   +1,833.8 +48.0   13,927 0        0     16.2    4,768
+wtn_ecc        1,804.9  41.8   13,559 0      +991.1   +68.8   +1,816.8 +46.7   14,307 0        0     44.5    5,069
 wtn_csr        1,066.1  41.3   8,487  0      +1,624.1 +76.3   +1,767.5 +43.5   8,884  0        0     11.1    3,592
 wtn_del        1,405.3  44.9   10,225 0      +1,300.4 +76.0   +1,933.3 +35.5   11,410 0        0     15.9    4,047
 wtn_key        1,492.8  41.0   11,841 0      +1,002.6 +37.3   +1,794.7 +27.3   12,138 0        0     20.6    4,806

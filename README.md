@@ -9,9 +9,13 @@ slots in parallel and picks the longest matching length, so it takes the same
 12 cycles whatever the table holds. Inserts, deletes and modifies borrow
 single pipeline cycles, at most one in 16 while searches saturate the port.
 
-This is release 1.0 (register VERSION reads 1.0), and every result below was
-measured on its RTL. The ACL classification that the interface specification
-describes for version 1.1 is not in this RTL yet.
+This is release 1.0 (register VERSION reads 1.0) with one later fix: a
+remembered repair now expires after the stuck window, so a much later flip of
+a repaired bit is corrected in place. The results below were measured on
+this RTL, or on the release before the fix where the table says so. The ACL
+classification that the interface specification describes for version 1.1 is
+not in the block yet. Its leaf units (`rtl/wtn_acl.f`) are written, reviewed
+and unit-tested, but `wtn_top` does not use them.
 
 ```
  s_search ──► wtn_sched ──► wtn_key ──► wtn_bank x16 ──► wtn_cmp ──► wtn_arb ──► FIFO ──► m_result
@@ -58,7 +62,7 @@ describes for version 1.1 is not in this RTL yet.
   bit that flips again only after the window is repaired as usual.
 - SymbiYosys proofs of the five properties of the requirements at the reduced
   size, within the limits in the known issues, each also a concurrent SVA
-  property in a bound checker. Line, branch and cover-point coverage, and 66
+  property in a bound checker. Line, branch and cover-point coverage, and 86
   planted one-line faults (mutants), each caught by a test, proved equivalent
   or, for two, waived with a reason.
 
@@ -92,12 +96,16 @@ notes (`doc/signoff.rst`). The design is in `rtl/`, its tests and proofs in
 ## Measured results
 
 Every figure was measured on seed 1 by the make target and test in the last
-column. On this RTL every test of `make regress` on seed 1 and its sixteen
-runs on seeds 2 and 3 named in the test plan, the proofs of `make formal` and
-`make formal-long`, `make fill`, `make flood`, `make churn` (the fills and the
-churn giving their earlier figures), every mutant row, `make synth`,
-`make synth-pnr` and `make gatesim` passed. The per-unit targets of `make pnr`
-laid out all twelve units into one work folder, and `scripts/pnr_report.py`
+column. On this RTL every test of `make regress` on seed 1 and its runs on
+seeds 2 and 3 named in the test plan, `make flood`, `make churn` (with its
+earlier figures), `make fill`, the proofs of `make formal` and
+slot_leak_resident of `make formal-long`, the mutant rows named below,
+`make synth`, `make synth-pnr` and `make gatesim` passed, and wtn_ecc was
+laid out again. The other six proofs of `make formal-long`, the other mutant
+rows and the layouts of the other eleven units are of the release RTL, which
+differs from this one only in wtn_ecc_stuck and in constants that those
+units do not use. The per-unit targets of `make pnr` laid out all twelve
+units of the release into one work folder, and `scripts/pnr_report.py`
 reported them together.
 
 | Figure | Requirement | Measured | Target, test |
@@ -109,23 +117,23 @@ reported them together.
 | Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.74 maintenance cycles and 80.9 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,618,838 16-cycle windows, 1 scrub pass, 1,660,734 results checked. 2,000 operations: 4.55 and 77.6, occupancy 74.9% to 75.1% | `make churn`, top_churn_long; `make regress`, top_churn |
 | First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 89.37% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 90.55% (75.98%), two-way IPv6 class on three banks 88.34% (70.69%), one IPv4 table in VRFs 0 to 63 91.15% (78.54%); every FULL printed with its prefix and the occupancy | `make fill`, top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact |
 | Maintenance cycles for one copy of an insert, walk included | at most 19 (specification) | 19 for copy 0 of a two-copy route walking 8 deep, 288 cycles under one slot in 16 | `make regress`, engines_full |
-| Single-bit flip corrected in place | within 4,096 cycles, under a flood counted from the reporting read as the specification does (the known issues give the case of a dropped report) | worst 360 cycles; 2,162 with every repair queue full at saturating load; 2,507 under a flood with commands and saturating searches, 2,953 with the scrubber at rate 64 | `make regress`, top_ecc, ecc (unit), top_flood, top_flood_scrub |
+| Single-bit flip corrected in place | within 4,096 cycles, under a flood counted from the reporting read as the specification does (the known issues give the case of a dropped report) | worst 360 cycles; 2,162 with every repair queue full at saturating load; 2,539 under a flood with commands and saturating searches, 3,122 with the scrubber at rate 64, both floods flipping a repaired bit again once its stuck window has passed (327 and 629 times); the same bit of a hot slot flipped twice 4,099 cycles apart repaired 27 and 33 cycles after its first read, with no STUCK entry | `make regress`, top_ecc, ecc (unit), top_flood, top_flood_scrub, top_ecc_window |
 | Double-bit error in a bank slot or a default entry | enters the fault queue with bank, set and way | one FAULT_HEAD entry of the uncorrectable kind with the bank, set and way of the slot, for a slot of a hot route with commands running and for an IPv6 default entry (bank NUM_BANKS + 1, the VRF as set). Repair leaves the slot as it is, and WRITE_SLOT or a new default rewrites it | `make test`, top_ecc |
-| Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 4,268 (one copy), DELETE 4,140 (one copy), MODIFY 4,348 (four copies), over 607 commands | `make regress`, top_flood |
+| Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 12,412 (two copies), DELETE 4,141 (one copy), MODIFY 4,139 (one copy), over 576 commands | `make regress`, top_flood |
 | FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,483 cycles over 119 rows idle, 134,478 over 99 rows loaded, every stuck way in the fault queue; reduced: 208 idle, 494 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
 | Commands with stuck bits in route rows and defaults (and, reduced, the scrubber) under saturating searches, closed by a FLUSH_VRF | every command within its stated bound, the flush within 4,728 (4,101 + n) + 48 cycles at full size | reduced, 3,000 operations: longest INSERT 1,500, DELETE 925, MODIFY 876 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 604 against 12,968. Full size, 100 operations: closing flush 146,112 of 20,226,432 cycles on seed 1 (1,137,058 before the stuck-slot rule), 145,836 and 146,640 on seeds 2 and 3; longest INSERT 252, DELETE 141, MODIFY 124 cycles; at least 15 searches in all 154,586 16-cycle windows; 145,810 results checked | `make test`, top_hard_churn_reduced; `make regress`, top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3 |
-| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 92, DELETE 60, MODIFY 44 cycles with and without the stuck bit in both cases (341 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 55,092 windows | `make test`, top_stuck |
+| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 92, DELETE 60, MODIFY 44 cycles with and without the stuck bit in both cases (341 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 55,092 windows; on seeds 2 and 3 the same with and without the stuck bit (worst INSERT 172 on both) | `make test`, top_stuck; `make regress`, top_stuck_seed2, top_stuck_seed3 |
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
-| Scrub pass at the reset rate of 256, full size, with 41,082 flips and 11,522 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,049 to 1,047,068 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,580 cycles after its reporting read | `make flood`, top_flood_scrub_long |
+| Scrub pass at the reset rate of 256, full size, with 40,858 flips (6,451 of them a repaired bit flipped again after its stuck window) and 11,533 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,084 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,472 cycles after its reporting read; fault queue empty at the end | `make flood`, top_flood_scrub_long |
 | Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes: /0 defaults of both families inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window; FLUSH_VRF under searches; READ_SLOT against the backdoor and of every overflow entry against the model; CLASS_OCC of every class against a backdoor count of valid slots | `make test`, top_corner, top_mgmt |
 | Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.6% of lines and 99.4% of branches over the 54 runs of `make test` at both configurations, 222 of 222 cover points hit, in the last `.ci/run` (details in `doc/verification.rst`) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
-| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 66 rows (draws of 30, 30 and 2, and 4 rows that followed the walk and the sequencer): 61 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors | `make mutants MUTANT_IDS=all` |
+| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors; the 29 rows of the ecc, top_ecc and ACL tests and the two stuck-slot rows were run on this RTL and the rest on the release RTL, whose lines they hit unchanged | `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
 | Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
 | CI time | aims at half an hour | 9.5 minutes of wall time and 52.2 CPU minutes on the 8 cores of an otherwise idle machine, on a clean clone with an empty HOME, 59 passed, 0 failed (its steps and a two-core run in `doc/verification.rst`) | `.ci/run` |
-| Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 469,853 cells and 860,610.2 um2 with 544 macros, worst setup slack +917.1 ps at WC before placement, no failing path (worst paths in `doc/signoff.rst`) | `make synth` |
-| Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist (120,709 cells, 31,021.5 um2, 24 macros, worst setup slack +1,578.6 ps) passes top_smoke with 3,135 searches against the reference model and 0 errors, and every control output is known after reset from unknown state | `make synth-pnr`, `make gatesim` (gate_smoke, gate_reset) |
-| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all twelve units routed, each meeting every criterion; worst setup slack +1,002.6 ps (wtn_key, WC), worst hold slack +8.7 ps (wtn_arb, BC); every unit's figures in `doc/signoff.rst` | `make pnr`, `scripts/pnr_report.py` |
+| Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 469,998 cells and 860,650.5 um2 with 544 macros, worst setup slack +917.1 ps at WC before placement, no failing path (worst paths in `doc/signoff.rst`) | `make synth` |
+| Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist (120,946 cells, 31,062.5 um2, 24 macros, worst setup slack +1,528.8 ps) passes top_smoke with 3,135 searches against the reference model and 0 errors, and every control output is known after reset from unknown state | `make synth-pnr`, `make gatesim` (gate_smoke, gate_reset) |
+| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all twelve units routed, each meeting every criterion, on the release RTL, and wtn_ecc again after the fix (13,559 cells, +991.1 ps setup and +46.7 ps hold at worst); worst setup slack +991.1 ps (wtn_ecc, WC), worst hold slack +8.7 ps (wtn_arb, BC); every unit's figures in `doc/signoff.rst` | `make pnr`, `make pnr-unit-wtn_ecc`, `scripts/pnr_report.py` |
 
 The known issues, from failing tests to departures from the requirements,
 stand in one list in `doc/known_issues.rst`.
