@@ -133,9 +133,11 @@ churn:
 fill:
 	@$(MAKE) --no-print-directory test TESTS_ONLY="$(FILL_EXACT_TESTS)" RUN_TIMEOUT=1800
 
-# The scrub pass at the reset rate under the memory-error flood, full size
+# The scrub pass at the reset rate under the memory-error flood, full size, on
+# seeds 1 to 3 side by side
 flood:
-	@$(MAKE) --no-print-directory test TESTS_ONLY=top_flood_scrub_long RUN_TIMEOUT=3600
+	@$(MAKE) --no-print-directory test TESTS_ONLY="top_flood_scrub_long top_flood_scrub_long_seed2 \
+	  top_flood_scrub_long_seed3" RUN_TIMEOUT=3600 TEST_JOBS=3
 
 # Static checks
 # slang reads a test's top, sources and the flags it shares with Verilator

@@ -48,3 +48,13 @@ top_flood_scrub_long_SRCS   = $(TOP_TESTS_SRCS)
 top_flood_scrub_long_FLAGS :=
 top_flood_scrub_long_BUILD := top_tests
 top_flood_scrub_long_ARGS  := +top_flood +CASE=scrub +SCRUB_RATE=256 +PASSES=1
+
+# The same on seeds 2 and 3, which make flood runs beside seed 1
+define flood_long_seed
+top_flood_scrub_long_seed$(1)_TOP   = $$(top_flood_scrub_long_TOP)
+top_flood_scrub_long_seed$(1)_SRCS  = $$(top_flood_scrub_long_SRCS)
+top_flood_scrub_long_seed$(1)_FLAGS = $$(top_flood_scrub_long_FLAGS)
+top_flood_scrub_long_seed$(1)_BUILD = $$(top_flood_scrub_long_BUILD)
+top_flood_scrub_long_seed$(1)_ARGS  = $$(top_flood_scrub_long_ARGS) +verilator+seed+$(1)
+endef
+$(foreach seed,2 3,$(eval $(call flood_long_seed,$(seed))))
