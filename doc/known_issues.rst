@@ -23,8 +23,10 @@ Features not yet built
   version 1.1 (interface specification, ACL classification) but the block
   does not have it. Its leaf units (the set function, material mask, range
   checkers, class choice, rule layout and compare, and the ACL overflow store)
-  are in ``rtl/wtn_acl.f`` with their unit tests, lint and elaboration, and
-  an independent review of them found no functional fault. No unit of
+  are in ``rtl/wtn_acl.f`` with their unit tests, lint and elaboration. An
+  independent review of all of them but the material mask and the range
+  checkers (written after it) found no functional fault and two holes in the
+  rule bench, which were closed. No unit of
   ``wtn_top`` instantiates them, so no search, command or register reaches
   them, and none of the ACL figures has been measured.
 

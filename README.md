@@ -14,8 +14,8 @@ remembered repair now expires after the stuck window, so a much later flip of
 a repaired bit is corrected in place. The results below were measured on
 this RTL, or on the release before the fix where the table says so. The ACL
 classification that the interface specification describes for version 1.1 is
-not in the block yet. Its leaf units (`rtl/wtn_acl.f`) are written, reviewed
-and unit-tested, but `wtn_top` does not use them.
+not in the block yet. Its leaf units (`rtl/wtn_acl.f`) are written and
+unit-tested, but `wtn_top` does not use them.
 
 ```
  s_search ──► wtn_sched ──► wtn_key ──► wtn_bank x16 ──► wtn_cmp ──► wtn_arb ──► FIFO ──► m_result
