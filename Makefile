@@ -32,14 +32,16 @@ include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
 # - the directed full-size walks; top_walk_chain and top_walk_chain_two_way
 #   stay, on the same build, for every walk depth of every entry kind;
 # - the full-size engines, compare and overflow unit runs, and the reduced
-#   command and register unit runs, whose units CI runs at the other size;
+#   command, register and ACL unit runs, whose units CI runs at the other size;
 # - the random full-size top-level tests on seeds 2 and 3 (SEED_TESTS), which
 #   CI runs on seed 1.
 REGRESS_ONLY := top_smoke top_churn top_flood top_flood_defaults top_flood_scrub \
                 top_fill_v4 top_fill_v6s top_fill_v6l top_fill_vrf top_hard_churn \
                 top_walk_four_way top_walk_revisit top_walk_ecc top_walk_depth3 \
                 top_walk_fail top_walk_exists top_walk_fail_reads \
-                engines_full cmp_full ovf_full cmd_reduced csr_reduced $(SEED_TESTS)
+                engines_full cmp_full ovf_full cmd_reduced csr_reduced \
+                acl_hash_reduced acl_class_reduced acl_rule_reduced acl_ovf_reduced \
+                acl_key_reduced $(SEED_TESTS)
 
 # The long shared builds start first and the unit tests run beside them; the
 # top-level runs that wait for those builds come last

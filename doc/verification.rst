@@ -682,8 +682,9 @@ left m86 alive. m86 makes a later entry of the ACL overflow store win a tie
 of equal priorities, which the interface specification allows, but the
 store's own port table (design, ACL classification) gives the lowest entry,
 so the acl_ovf bench now checks that rule by its own scan of the entries, and
-m86 is caught. Eight of the rows, one for each ACL file of more than 100
-lines, joined the CI rows, which makes 39 with 19 control rows.
+m86 is caught. Four of the rows, one for each ACL file of more than 100
+lines of logic (m73, m77, m81, m83), joined the CI rows, which makes 35 with
+18 control rows.
 
 Cover points
 ------------
@@ -869,7 +870,10 @@ leaves out for time. These are the full-size ``top_smoke`` (CI runs
 ``top_smoke_reduced``), the full-size churn, floods, fills and hard-fault
 churn, the directed full-size walks other than the two chain walks, the
 ``engines_full``, ``cmp_full``, ``ovf_full``, ``cmd_reduced`` and
-``csr_reduced`` unit runs, and the runs on other seeds below.
+``csr_reduced`` unit runs, the reduced runs of the five ACL unit tests
+(acl_hash, acl_class, acl_rule, acl_ovf and acl_key, whose full-size runs CI
+keeps because the ACL mutant rows use them), and the runs on other seeds
+below.
 
 Every test runs on seed 1, which ``scripts/run_test.sh`` passes as
 ``+verilator+seed+1``. ``make regress`` also runs the random full-size
