@@ -41,6 +41,13 @@ Sign-off
   present netlist passes top_smoke and the reset check (``make gatesim``),
   which are simulations, not a proof.
 
+- ``.ci/run`` took 112.6 CPU minutes in its last run, on a clean clone on
+  the 8 cores of an idle machine, against our own limit of 100 (18.8 minutes
+  of wall time, within CI's limit). The unchanged proofs of ``make formal``
+  took 10.4 CPU minutes there against 4.4 in the release's last run, so the
+  machine accounts for most of the rise. No two-core run was made on this
+  tree.
+
 Departures from the requirements
 --------------------------------
 

@@ -899,31 +899,35 @@ CI runs ``.ci/run``, which calls ``make lint``, ``make elab``,
 ``make test COVERAGE=1``, ``make coverage COVERAGE_REUSE=1``,
 ``make mutants`` and, beside the mutants, ``make formal``. So CI runs the
 tests of ``make test`` on seed 1 and none of the REGRESS_ONLY runs of
-Running, the 31 mutant rows of ``mutants/ci_rows.txt`` (see Mutants), and the
+Running, the 35 mutant rows of ``mutants/ci_rows.txt`` (see Mutants), and the
 proofs of ``make formal`` but not those of ``make formal-long`` (see Proofs).
 
 The last ``.ci/run`` ran on a clean clone with an empty HOME, on the 8 cores
-of an otherwise idle machine. It ended with 59 passed and 0 failed and took
-9.5 minutes of wall time. Its steps took the CPU time below, as ``.ci/run``
+of an otherwise idle machine. It ended with 66 passed and 0 failed and took
+18.8 minutes of wall time. Its steps took the CPU time below, as ``.ci/run``
 prints it.
 
 ========== ========================================
 Step       CPU minutes
 ========== ========================================
-lint       1.1
-elab       0.4
-test       39.4
+lint       2.5
+elab       0.9
+test       81.8
 coverage   0.0
-mutants    6.9 (31 rows)
-formal     4.4
-whole run  52.2 (user and system time of the run)
+mutants    17.0 (35 rows)
+formal     10.4
+whole run  112.6 (user and system time of the run)
 ========== ========================================
 
-The tree before the last model and document changes, held to two cores
-(``taskset``) beside two layouts, took 26.0 minutes of wall time and 46.3 CPU
-minutes on a clean clone with an empty HOME, also with 59 passed and 0
-failed. Both runs are within our own limit of 100 CPU minutes, which keeps a
-2-core machine within CI's limit.
+That is past our own limit of 100 CPU minutes. The proofs of ``make formal``
+are the same as in the release's last run, which took 4.4 CPU minutes for
+them and 52.2 for the whole run on the machine of that time, so most of the
+rise is this machine's slower CPU time and not the added tests (the ten ACL
+unit runs took about 50 CPU seconds each on a quiet machine, and the reduced
+five have since moved to ``make regress``). A run two runs earlier, beside
+two full-size fills and two flood builds at a load of up to 20, took 23.4
+minutes and 115.0 CPU minutes, and one beside two niced simulations 17.5
+minutes and 107.1. No run held to two cores was made on this tree.
 
 
 ACL classification

@@ -127,10 +127,10 @@ reported them together.
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,858 flips (6,451 of them a repaired bit flipped again after its stuck window) and 11,533 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,084 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,472 cycles after its reporting read; fault queue empty at the end. Seeds 2 and 3 pass too (pass end 1,046,836 to 1,046,871 and 1,047,309 to 1,047,328, worst repair 2,453 and 2,466) | `make flood`, top_flood_scrub_long and its seeds 2 and 3 |
 | Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes: /0 defaults of both families inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window; FLUSH_VRF under searches; READ_SLOT against the backdoor and of every overflow entry against the model; CLASS_OCC of every class against a backdoor count of valid slots | `make test`, top_corner, top_mgmt |
-| Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.6% of lines and 99.4% of branches over the 54 runs of `make test` at both configurations, 222 of 222 cover points hit, in the last `.ci/run` (details in `doc/verification.rst`) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
+| Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.6% of lines (2,736 of 2,747) and 99.4% of branches (992 of 998) over the 61 runs of `make test` at both configurations, 226 of 226 cover points hit, in the last `.ci/run` (details in `doc/verification.rst`) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors; the 29 rows of the ecc, top_ecc and ACL tests and the two stuck-slot rows were run on this RTL and the rest on the release RTL, whose lines they hit unchanged | `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
 | Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | aims at half an hour | 9.5 minutes of wall time and 52.2 CPU minutes on the 8 cores of an otherwise idle machine, on a clean clone with an empty HOME, 59 passed, 0 failed (its steps and a two-core run in `doc/verification.rst`) | `.ci/run` |
+| CI time | aims at half an hour | 18.8 minutes of wall time and 112.6 CPU minutes on the 8 cores of an otherwise idle machine, on a clean clone with an empty HOME, 66 passed, 0 failed; the CPU time is past our own limit of 100 CPU minutes (see the known issues; steps in `doc/verification.rst`) | `.ci/run` |
 | Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 469,998 cells and 860,650.5 um2 with 544 macros, worst setup slack +917.1 ps at WC before placement, no failing path (worst paths in `doc/signoff.rst`) | `make synth` |
 | Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist (120,946 cells, 31,062.5 um2, 24 macros, worst setup slack +1,528.8 ps) passes top_smoke with 3,135 searches against the reference model and 0 errors, and every control output is known after reset from unknown state | `make synth-pnr`, `make gatesim` (gate_smoke, gate_reset) |
 | Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all twelve units routed, each meeting every criterion, on the release RTL, and wtn_ecc again after the fix (13,559 cells, +991.1 ps setup and +46.7 ps hold at worst); worst setup slack +991.1 ps (wtn_ecc, WC), worst hold slack +8.7 ps (wtn_arb, BC); every unit's figures in `doc/signoff.rst` | `make pnr`, `make pnr-unit-wtn_ecc`, `scripts/pnr_report.py` |
