@@ -36,7 +36,6 @@ module wtn_acl_class #(
 );
 
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Bank ownership as {owned, class[3:0]}. Local until the shared BO_BITS

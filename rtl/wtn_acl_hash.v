@@ -27,7 +27,6 @@ module wtn_acl_hash #(
 );
 
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [31:0] MIX_MULTIPLY_1 = 32'h85EB_CA6B;

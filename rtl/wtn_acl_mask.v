@@ -27,7 +27,6 @@ module wtn_acl_mask #(
 );
 
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Each thermometer is cut into groups of eight positions, so a position

@@ -38,7 +38,6 @@ module wtn_acl_match #(
   // Each unit uses a subset of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [ACL_PORT_BITS-1:0] CHECKER_COUNT = RANGE_CHECKERS[ACL_PORT_BITS-1:0];

@@ -54,7 +54,6 @@ module wtn_acl_ovf #(
   // Each unit uses a subset of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam DEPTH = ACL_OVF_DEPTH;
@@ -64,14 +63,14 @@ module wtn_acl_ovf #(
   localparam STORED_KEY_BITS = ACL_KEY_BITS - ACLK_SPORT_LSB;
   localparam ENTRY_BITS = 2 + LEN_BITS + ADDR_BITS + STORED_KEY_BITS + PRIORITY_BITS + NH_BITS;
   // OVF_CLEAR as it arrives on the five-bit operation bus
-  localparam [ACL_MOP_BITS-1:0] MOP_CLEAR = {1'b0, MOP_OVF_CLEAR};
+  localparam [MOP_BITS-1:0] MOP_CLEAR = MOP_OVF_CLEAR;
   localparam [ACL_OVF_CNT_BITS-1:0] ONE = 1;
 
   input clk;
   input rst_n;
   input s3_valid;
   input s3_search;
-  input [ACL_MOP_BITS-1:0] s3_op;
+  input [MOP_BITS-1:0] s3_op;
   input s3_family;
   input [LEN_BITS-1:0] s3_len;
   input [ADDR_BITS-1:0] s3_addr;
@@ -226,17 +225,20 @@ module wtn_acl_ovf #(
   wire count_down = write_en && !s3_evalid && old_valid;
 
   wtn_popcount #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .WIDTH       (DEPTH),
-      .COUNT_BITS  (ACL_OVF_CNT_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .WIDTH         (DEPTH),
+      .COUNT_BITS    (ACL_OVF_CNT_BITS)
   ) u_removed (
       .bits (s4_remove_reg),
       .count(removed)
@@ -286,17 +288,20 @@ module wtn_acl_ovf #(
   );
 
   wtn_first_set #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .WIDTH       (DEPTH),
-      .INDEX_BITS  (ACL_OVF_IDX_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .WIDTH         (DEPTH),
+      .INDEX_BITS    (ACL_OVF_IDX_BITS)
   ) u_free (
       .bits (~entry_valid),
       .found(free_found),

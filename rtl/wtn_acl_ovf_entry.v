@@ -41,7 +41,6 @@ module wtn_acl_ovf_entry #(
   // Each unit uses a subset of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // The stored key leaves out l4_valid, the lowest key bit

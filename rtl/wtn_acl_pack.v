@@ -33,7 +33,6 @@ module wtn_acl_pack #(
   // Each unit uses a subset of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam TOP = ACL_RULE_BITS - 1;

@@ -22,7 +22,6 @@ module wtn_acl_range #(
 );
 
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input [ACL_PORT_BITS-1:0] port;

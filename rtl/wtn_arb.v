@@ -6,15 +6,18 @@
 // and a miss falls back to the family's default. The result is padded to
 // enter the FIFO at the end of cycle 11, so it leaves in cycle 12.
 module wtn_arb #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     clk,
     rst_n,
@@ -126,17 +129,20 @@ module wtn_arb #(
   wire [DEF_CHECK_BITS-1:0] write_check;
 
   wtn_secded_enc #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .DATA_BITS   (DEF_DATA_BITS),
-      .CHECK_BITS  (DEF_CHECK_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .DATA_BITS     (DEF_DATA_BITS),
+      .CHECK_BITS    (DEF_CHECK_BITS)
   ) u_enc (
       .data (write_data),
       .check(write_check)
@@ -215,17 +221,20 @@ module wtn_arb #(
   generate
     for (family = 0; family < 2; family = family + 1) begin : g_dec
       wtn_secded_dec #(
-          .NUM_BANKS   (NUM_BANKS),
-          .SET_BITS    (SET_BITS),
-          .WAYS        (WAYS),
-          .V4_BITS     (V4_BITS),
-          .V6_BITS     (V6_BITS),
-          .VRF_BITS    (VRF_BITS),
-          .NH_BITS     (NH_BITS),
-          .OVF_DEPTH   (OVF_DEPTH),
-          .REPAIR_DEPTH(REPAIR_DEPTH),
-          .DATA_BITS   (DEF_DATA_BITS),
-          .CHECK_BITS  (DEF_CHECK_BITS)
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+          .DATA_BITS     (DEF_DATA_BITS),
+          .CHECK_BITS    (DEF_CHECK_BITS)
       ) u_dec (
           .data    (s5_word_reg[family*DEF_BITS+:DEF_DATA_BITS]),
           .check   (s5_word_reg[family*DEF_BITS+DEF_DATA_BITS+:DEF_CHECK_BITS]),
@@ -280,18 +289,21 @@ module wtn_arb #(
   wire [GROUPS*NH_BITS-1:0] group_nh;
 
   wtn_ovf_level #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .INPUTS      (NUM_BANKS),
-      .OUTPUTS     (GROUPS),
-      .GROUP       (GROUP)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .INPUTS        (NUM_BANKS),
+      .OUTPUTS       (GROUPS),
+      .GROUP         (GROUP)
   ) u_groups (
       .in_hit (s7_bank_hit),
       .in_len (s7_bank_len),
@@ -340,17 +352,20 @@ module wtn_arb #(
   wire [GROUPS:0] unused_select;
 
   wtn_len_pick #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .COUNT       (GROUPS + 1),
-      .PAYLOAD_BITS(NH_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .COUNT         (GROUPS + 1),
+      .PAYLOAD_BITS  (NH_BITS)
   ) u_best (
       .in_hit     ({s8_ovf_hit_reg, s8_hit_reg}),
       .in_len     ({s8_ovf_len_reg, s8_len_reg}),
@@ -435,17 +450,20 @@ module wtn_arb #(
   wire [FIFO_COUNT_BITS-1:0] unused_count;
 
   wtn_fifo #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .WIDTH       (RESULT_BITS),
-      .DEPTH       (RESULT_FIFO_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .WIDTH         (RESULT_BITS),
+      .DEPTH         (RESULT_FIFO_DEPTH)
   ) u_fifo (
       .clk    (clk),
       .rst_n  (rst_n),

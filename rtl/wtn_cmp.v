@@ -6,15 +6,18 @@
 // against that class's compacted tag and registers the best match per bank,
 // the exact-match flags, the error report and the maintenance response rows.
 module wtn_cmp #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     clk,
     rst_n,
@@ -132,7 +135,7 @@ module wtn_cmp #(
       min_len = cfg[CC_MIN_LSB+:LEN_BITS];
       index_end = cfg[CC_P_LSB+:LEN_BITS];
       base_len = (min_len > index_end) ? {24'd0, min_len} : {24'd0, index_end};
-      bank_enabled_reg[bank] <= owner[BO_BITS-1] && cfg[CC_VALID_BIT];
+      bank_enabled_reg[bank] <= owner[BO_BITS-1] && !owner[BO_ACL_BIT] && cfg[CC_VALID_BIT];
       bank_family_reg[bank] <= owner[CLASS_BITS-1];
       bank_slot_reg[bank*2+:2] <= owner[1:0];
       if (owner[CLASS_BITS-1] == FAMILY_V4) bank_kind_reg[bank*2+:2] <= KIND_V4;
@@ -149,17 +152,20 @@ module wtn_cmp #(
   generate
     for (way_slot = 0; way_slot < SLOTS; way_slot = way_slot + 1) begin : g_dec
       wtn_secded_dec #(
-          .NUM_BANKS   (NUM_BANKS),
-          .SET_BITS    (SET_BITS),
-          .WAYS        (WAYS),
-          .V4_BITS     (V4_BITS),
-          .V6_BITS     (V6_BITS),
-          .VRF_BITS    (VRF_BITS),
-          .NH_BITS     (NH_BITS),
-          .OVF_DEPTH   (OVF_DEPTH),
-          .REPAIR_DEPTH(REPAIR_DEPTH),
-          .DATA_BITS   (SLOT_DATA_BITS),
-          .CHECK_BITS  (SLOT_CHECK_BITS)
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+          .DATA_BITS     (SLOT_DATA_BITS),
+          .CHECK_BITS    (SLOT_CHECK_BITS)
       ) u_dec (
           .data    (s5_rows[way_slot*SLOT_BITS+:SLOT_DATA_BITS]),
           .check   (s5_rows[way_slot*SLOT_BITS+SLOT_DATA_BITS+:SLOT_CHECK_BITS]),
@@ -225,34 +231,40 @@ module wtn_cmp #(
   endgenerate
 
   wtn_popcount #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .WIDTH       (SLOTS),
-      .COUNT_BITS  (COUNT_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .WIDTH         (SLOTS),
+      .COUNT_BITS    (COUNT_BITS)
   ) u_corr_count (
       .bits (slot_corr),
       .count(corr_count)
   );
 
   wtn_popcount #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .WIDTH       (SLOTS),
-      .COUNT_BITS  (COUNT_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .WIDTH         (SLOTS),
+      .COUNT_BITS    (COUNT_BITS)
   ) u_unc_count (
       .bits (slot_unc),
       .count(unc_count)
@@ -269,15 +281,18 @@ module wtn_cmp #(
       wire [1:0] tag_slot = bank_slot_reg[bank_index*2+:2];
 
       wtn_cmp_bank #(
-          .NUM_BANKS   (NUM_BANKS),
-          .SET_BITS    (SET_BITS),
-          .WAYS        (WAYS),
-          .V4_BITS     (V4_BITS),
-          .V6_BITS     (V6_BITS),
-          .VRF_BITS    (VRF_BITS),
-          .NH_BITS     (NH_BITS),
-          .OVF_DEPTH   (OVF_DEPTH),
-          .REPAIR_DEPTH(REPAIR_DEPTH)
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
       ) u_bank (
           .bank_read   (compare_enable && s6_read_reg[bank_index]),
           .bank_enabled(bank_enabled_reg[bank_index]),

@@ -4,15 +4,18 @@
 // the owning class, and pick the longest match, lowest way first. The exact
 // flag sits on the first way of an entry and serves READ_KEY.
 module wtn_cmp_bank #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     bank_read,
     bank_enabled,
@@ -105,6 +108,9 @@ module wtn_cmp_bank #(
           .NH_BITS       (NH_BITS),
           .OVF_DEPTH     (OVF_DEPTH),
           .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
           .PAYLOAD_BITS  (V4_PAYLOAD_BITS),
           .ENTRY_LEN_BITS(V4_LEN_BITS),
           .ENTRY_TAG_BITS(V4_TAG_BITS)
@@ -144,6 +150,9 @@ module wtn_cmp_bank #(
             .NH_BITS       (NH_BITS),
             .OVF_DEPTH     (OVF_DEPTH),
             .REPAIR_DEPTH  (REPAIR_DEPTH),
+            .ACL_ID_BITS   (ACL_ID_BITS),
+            .RANGE_CHECKERS(RANGE_CHECKERS),
+            .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
             .PAYLOAD_BITS  (V6S_PAYLOAD_BITS),
             .ENTRY_LEN_BITS(V6S_LEN_BITS),
             .ENTRY_TAG_BITS(V6S_TAG_BITS)
@@ -197,6 +206,9 @@ module wtn_cmp_bank #(
             .NH_BITS       (NH_BITS),
             .OVF_DEPTH     (OVF_DEPTH),
             .REPAIR_DEPTH  (REPAIR_DEPTH),
+            .ACL_ID_BITS   (ACL_ID_BITS),
+            .RANGE_CHECKERS(RANGE_CHECKERS),
+            .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
             .PAYLOAD_BITS  (V6L_PAYLOAD_BITS),
             .ENTRY_LEN_BITS(V6L_LEN_BITS),
             .ENTRY_TAG_BITS(V6L_TAG_BITS)
@@ -235,17 +247,20 @@ module wtn_cmp_bank #(
   wire [WAYS-1:0] unused_select;
 
   wtn_len_pick #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .COUNT       (WAYS),
-      .PAYLOAD_BITS(NH_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .COUNT         (WAYS),
+      .PAYLOAD_BITS  (NH_BITS)
   ) u_pick (
       .in_hit     (way_hit),
       .in_len     (way_len),

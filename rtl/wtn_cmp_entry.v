@@ -11,6 +11,9 @@ module wtn_cmp_entry #(
     // Taken with the common set to keep instances uniform
     /* verilator lint_off UNUSEDPARAM */
     parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32,
     /* verilator lint_on UNUSEDPARAM */
     parameter PAYLOAD_BITS   = 60,
     parameter ENTRY_LEN_BITS = 6,

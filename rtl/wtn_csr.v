@@ -6,15 +6,18 @@
 // its one-operation transactions as maintenance agent 1.
 /* verilator lint_off UNUSEDPARAM */
 module wtn_csr #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     clk,
     rst_n,
@@ -335,7 +338,10 @@ module wtn_csr #(
       .VRF_BITS(VRF_BITS),
       .NH_BITS(NH_BITS),
       .OVF_DEPTH(OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_check (
       .clk(clk),
       .class_cfg(class_cfg_reg),
@@ -426,7 +432,9 @@ module wtn_csr #(
         if (!rst_n) begin
           bank_owner_reg[item*BO_BITS+:BO_BITS] <= {BO_BITS{1'b0}};
         end else if (write_ok && aw_owner && aw_word == item) begin
-          bank_owner_reg[item*BO_BITS+:BO_BITS] <= {w_data_reg[31], w_data_reg[CLASS_BITS-1:0]};
+          bank_owner_reg[item*BO_BITS+:BO_BITS] <= {
+            w_data_reg[31], 1'b0, w_data_reg[CLASS_BITS-1:0]
+          };
         end
       end
     end
@@ -601,7 +609,9 @@ module wtn_csr #(
     end else if (ar_class_occ) begin
       read_data = class_occ[ar_class*OCC_BITS+:OCC_BITS];
     end else if (ar_owner) begin
-      read_data = {read_owner[CLASS_BITS], {(31 - CLASS_BITS) {1'b0}}, read_owner[CLASS_BITS-1:0]};
+      read_data = {
+        read_owner[BO_BITS-1], {(32 - BO_BITS) {1'b0}}, read_owner[OWNER_CLASS_BITS-1:0]
+      };
     end else if (ar_counter) begin
       read_data = counters_reg[ar_word*COUNTER_BITS+:COUNTER_BITS];
     end else begin

@@ -1,15 +1,18 @@
 // Enable check and density warnings over the class and ownership registers
 /* verilator lint_off UNUSEDPARAM */
 module wtn_csr_check #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     clk,
     class_cfg,
@@ -59,14 +62,15 @@ module wtn_csr_check #(
     orphan_bank = 1'b0;
     for (counted = 0; counted < NUM_CLASSES; counted = counted + 1) begin
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-        if (bank_owner[bank*BO_BITS+CLASS_BITS] &&
+        if (bank_owner[bank*BO_BITS+BO_BITS-1] && !bank_owner[bank*BO_BITS+BO_ACL_BIT] &&
             bank_owner[bank*BO_BITS+:CLASS_BITS] == counted[CLASS_BITS-1:0])
           banks_all[counted*BANK_COUNT_BITS+:BANK_COUNT_BITS] =
               banks_all[counted*BANK_COUNT_BITS+:BANK_COUNT_BITS] + 1'b1;
       end
     end
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      if (bank_owner[bank*BO_BITS+CLASS_BITS] && !class_on[bank_owner[bank*BO_BITS+:CLASS_BITS]])
+      if (bank_owner[bank*BO_BITS+BO_BITS-1] &&
+          (bank_owner[bank*BO_BITS+BO_ACL_BIT] || !class_on[bank_owner[bank*BO_BITS+:CLASS_BITS]]))
         orphan_bank = 1'b1;
     end
   end

@@ -2,8 +2,9 @@
 //
 // Included inside the body of every module after its parameter list. Every
 // module declares the same parameters (NUM_BANKS, SET_BITS, WAYS, V4_BITS,
-// V6_BITS, VRF_BITS, NH_BITS, OVF_DEPTH, REPAIR_DEPTH), so the derived
-// widths below agree across the design and the testbench.
+// V6_BITS, VRF_BITS, NH_BITS, OVF_DEPTH, REPAIR_DEPTH, ACL_ID_BITS,
+// RANGE_CHECKERS, ACL_OVF_DEPTH), so the derived widths below agree across the
+// design and the testbench.
 
 // Derived widths
 localparam ADDR_BITS       = V6_BITS;
@@ -156,21 +157,21 @@ localparam SYN_BITS       = SLOT_CHECK_BITS - 1;
 localparam DEF_SYN_BITS   = DEF_CHECK_BITS - 1;
 
 // Maintenance operations (slot kinds other than a search)
-localparam MOP_BITS = 4;
-localparam [3:0] MOP_READ_KEY  = 4'd0;
-localparam [3:0] MOP_READ_SETS = 4'd1;
-localparam [3:0] MOP_WRITE_ROW = 4'd2;
-localparam [3:0] MOP_INIT_ROW  = 4'd3;
-localparam [3:0] MOP_OVF_WRITE = 4'd4;
-localparam [3:0] MOP_OVF_READ  = 4'd5;
-localparam [3:0] MOP_OVF_CLEAR = 4'd6;
-localparam [3:0] MOP_DEF_READ  = 4'd7;
-localparam [3:0] MOP_DEF_WRITE = 4'd8;
-localparam [3:0] MOP_FLUSH     = 4'd9;
-localparam [3:0] MOP_PENDING   = 4'd10;
-localparam [3:0] MOP_OVF_FLUSH = 4'd11;
-localparam [3:0] MOP_READ_MOVE = 4'd12;
-localparam [3:0] MOP_NOP       = 4'd15;
+localparam MOP_BITS = 5;
+localparam [4:0] MOP_READ_KEY  = 5'd0;
+localparam [4:0] MOP_READ_SETS = 5'd1;
+localparam [4:0] MOP_WRITE_ROW = 5'd2;
+localparam [4:0] MOP_INIT_ROW  = 5'd3;
+localparam [4:0] MOP_OVF_WRITE = 5'd4;
+localparam [4:0] MOP_OVF_READ  = 5'd5;
+localparam [4:0] MOP_OVF_CLEAR = 5'd6;
+localparam [4:0] MOP_DEF_READ  = 5'd7;
+localparam [4:0] MOP_DEF_WRITE = 5'd8;
+localparam [4:0] MOP_FLUSH     = 5'd9;
+localparam [4:0] MOP_PENDING   = 5'd10;
+localparam [4:0] MOP_OVF_FLUSH = 5'd11;
+localparam [4:0] MOP_READ_MOVE = 5'd12;
+localparam [4:0] MOP_NOP       = 5'd15;
 
 // Maintenance agents, highest priority first
 localparam AGENT_BITS = 2;
@@ -179,50 +180,6 @@ localparam [1:0] AGENT_CSR = 2'd1;
 localparam [1:0] AGENT_INS = 2'd2;
 localparam [1:0] AGENT_DEL = 2'd3;
 
-// Maintenance request bundle, field LSBs from bit 0
-localparam MQ_OP_LSB      = 0;
-localparam MQ_FAMILY_LSB  = MQ_OP_LSB + MOP_BITS;
-localparam MQ_VRF_LSB     = MQ_FAMILY_LSB + 1;
-localparam MQ_LEN_LSB     = MQ_VRF_LSB + VRF_BITS;
-localparam MQ_ADDR_LSB    = MQ_LEN_LSB + LEN_BITS;
-localparam MQ_MASK_LSB    = MQ_ADDR_LSB + ADDR_BITS;
-localparam MQ_SETS_LSB    = MQ_MASK_LSB + NUM_BANKS;
-localparam MQ_ROW_LSB     = MQ_SETS_LSB + NUM_BANKS * SET_BITS;
-localparam MQ_RAW_LSB     = MQ_ROW_LSB + ROW_BITS;
-localparam MQ_OLDV_LSB    = MQ_RAW_LSB + WAYS;
-localparam MQ_NH_LSB      = MQ_OLDV_LSB + WAYS;
-localparam MQ_EVALID_LSB  = MQ_NH_LSB + NH_BITS;
-localparam MQ_OVF_IDX_LSB = MQ_EVALID_LSB + 1;
-localparam MQ_INITDEF_LSB = MQ_OVF_IDX_LSB + OVF_IDX_BITS;
-localparam MQ_BITS        = MQ_INITDEF_LSB + 1;
-
-// Maintenance response bundle: per bank and way {exact, err[1:0],
-// check[7:0], data[63:0]}, then per-bank read flags, then the overflow and
-// default-table fields, then the set read in every bank
-localparam MR_WAY_BITS     = 1 + 2 + SLOT_CHECK_BITS + SLOT_DATA_BITS;
-localparam MR_WAY_DATA_LSB = 0;
-localparam MR_WAY_CHK_LSB  = SLOT_DATA_BITS;
-localparam MR_WAY_ERR_LSB  = SLOT_DATA_BITS + SLOT_CHECK_BITS;
-localparam MR_WAY_EXACT    = SLOT_DATA_BITS + SLOT_CHECK_BITS + 2;
-localparam MR_ROWS_BITS    = NUM_BANKS * WAYS * MR_WAY_BITS;
-localparam MR_READ_LSB     = MR_ROWS_BITS;
-localparam MR_OVF_HIT_LSB  = MR_READ_LSB + NUM_BANKS;
-localparam MR_OVF_HIDX_LSB = MR_OVF_HIT_LSB + 1;
-localparam MR_OVF_FREE_LSB = MR_OVF_HIDX_LSB + OVF_IDX_BITS;
-localparam MR_OVF_FIDX_LSB = MR_OVF_FREE_LSB + 1;
-localparam MR_OVF_CNT_LSB  = MR_OVF_FIDX_LSB + OVF_IDX_BITS;
-localparam MR_OVE_VALID    = MR_OVF_CNT_LSB + OVF_CNT_BITS;
-localparam MR_OVE_FAMILY   = MR_OVE_VALID + 1;
-localparam MR_OVE_VRF_LSB  = MR_OVE_FAMILY + 1;
-localparam MR_OVE_LEN_LSB  = MR_OVE_VRF_LSB + VRF_BITS;
-localparam MR_OVE_ADDR_LSB = MR_OVE_LEN_LSB + LEN_BITS;
-localparam MR_OVE_NH_LSB   = MR_OVE_ADDR_LSB + ADDR_BITS;
-localparam MR_DEF_VALID    = MR_OVE_NH_LSB + NH_BITS;
-localparam MR_DEF_NH_LSB   = MR_DEF_VALID + 1;
-localparam MR_DEF_ERR_LSB  = MR_DEF_NH_LSB + NH_BITS;
-localparam MR_SETS_LSB     = MR_DEF_ERR_LSB + 2;
-localparam MR_BITS         = MR_SETS_LSB + NUM_BANKS * SET_BITS;
-
 // Class configuration bus from wtn_csr, per class
 // {valid, index end P[7:0], max_len[7:0], min_len[7:0]}
 localparam CC_MIN_LSB   = 0;
@@ -230,8 +187,10 @@ localparam CC_MAX_LSB   = 8;
 localparam CC_P_LSB     = 16;
 localparam CC_VALID_BIT = 24;
 localparam CC_BITS      = 25;
-// Bank ownership bus, per bank {owned, class[2:0]}
-localparam BO_BITS      = 4;
+// Bank ownership bus, per bank {owned, class[3:0]}; classes 8 to 11 are the
+// ACL classes, so bit 3 of the class is the ACL flag
+localparam BO_BITS      = 5;
+localparam BO_ACL_BIT   = 3;
 
 // Register map (byte offsets on s_axil)
 localparam [11:0] REG_ID          = 12'h000;
@@ -354,9 +313,14 @@ localparam ACLK_SLEN_LSB   = ACLK_PROTO_LSB + ACL_PROTO_BITS;
 localparam ACLK_SRC_LSB    = ACLK_SLEN_LSB + LEN_BITS;
 localparam ACLK_TABLE_LSB  = ACLK_SRC_LSB + V6_BITS;
 
-// Maintenance operations of ACL classification. They are five bits wide, and
-// MOP_BITS takes that width when they join the request bus.
-localparam ACL_MOP_BITS = 5;
+// Widths that depend on the ACL parameters
+localparam ACL_MAT_BITS     = ACLM_TABLE_LSB + ACL_ID_BITS;
+localparam ACL_KEY_BITS     = ACLK_TABLE_LSB + ACL_ID_BITS;
+localparam CHECKER_BITS     = (RANGE_CHECKERS > 1) ? $clog2(RANGE_CHECKERS) : 1;
+localparam ACL_OVF_IDX_BITS = (ACL_OVF_DEPTH > 1) ? $clog2(ACL_OVF_DEPTH) : 1;
+localparam ACL_OVF_CNT_BITS = $clog2(ACL_OVF_DEPTH + 1);
+
+// Maintenance operations of ACL classification, beside the route ones above
 localparam [4:0] MOP_ACL_KEY        = 5'd16;
 localparam [4:0] MOP_ACL_OVF_WRITE  = 5'd17;
 localparam [4:0] MOP_ACL_OVF_READ   = 5'd18;
@@ -438,3 +402,73 @@ localparam PARAM2_OVF_LSB      = 16;
 localparam CNT_ACL_HITS        = NUM_COUNTERS;
 localparam CNT_ACL_ERR_RESULTS = NUM_COUNTERS + 1;
 localparam NUM_COUNTERS_ACL    = NUM_COUNTERS + 2;
+
+// Maintenance request bundle, field LSBs from bit 0
+localparam MQ_OP_LSB      = 0;
+localparam MQ_FAMILY_LSB  = MQ_OP_LSB + MOP_BITS;
+localparam MQ_VRF_LSB     = MQ_FAMILY_LSB + 1;
+localparam MQ_LEN_LSB     = MQ_VRF_LSB + VRF_BITS;
+localparam MQ_ADDR_LSB    = MQ_LEN_LSB + LEN_BITS;
+localparam MQ_MASK_LSB    = MQ_ADDR_LSB + ADDR_BITS;
+localparam MQ_SETS_LSB    = MQ_MASK_LSB + NUM_BANKS;
+localparam MQ_ROW_LSB     = MQ_SETS_LSB + NUM_BANKS * SET_BITS;
+localparam MQ_RAW_LSB     = MQ_ROW_LSB + ROW_BITS;
+localparam MQ_OLDV_LSB    = MQ_RAW_LSB + WAYS;
+localparam MQ_NH_LSB      = MQ_OLDV_LSB + WAYS;
+localparam MQ_EVALID_LSB  = MQ_NH_LSB + NH_BITS;
+localparam MQ_OVF_IDX_LSB = MQ_EVALID_LSB + 1;
+localparam MQ_INITDEF_LSB = MQ_OVF_IDX_LSB + OVF_IDX_BITS;
+localparam MQ_ACL_KEY_LSB = MQ_INITDEF_LSB + 1;
+localparam MQ_PRIO_LSB    = MQ_ACL_KEY_LSB + ACL_KEY_BITS;
+localparam MQ_ACL_IDX_LSB = MQ_PRIO_LSB + PRIORITY_BITS;
+localparam MQ_BITS        = MQ_ACL_IDX_LSB + ACL_OVF_IDX_BITS;
+
+// Maintenance response bundle: per bank and way {exact, err[1:0],
+// check[7:0], data[63:0]}, then per-bank read flags, then the overflow and
+// default-table fields, then the set read in every bank, then the ACL overflow
+// store: identity hit, first free entry, live count and the entry read
+localparam MR_WAY_BITS     = 1 + 2 + SLOT_CHECK_BITS + SLOT_DATA_BITS;
+localparam MR_WAY_DATA_LSB = 0;
+localparam MR_WAY_CHK_LSB  = SLOT_DATA_BITS;
+localparam MR_WAY_ERR_LSB  = SLOT_DATA_BITS + SLOT_CHECK_BITS;
+localparam MR_WAY_EXACT    = SLOT_DATA_BITS + SLOT_CHECK_BITS + 2;
+localparam MR_ROWS_BITS    = NUM_BANKS * WAYS * MR_WAY_BITS;
+localparam MR_READ_LSB     = MR_ROWS_BITS;
+localparam MR_OVF_HIT_LSB  = MR_READ_LSB + NUM_BANKS;
+localparam MR_OVF_HIDX_LSB = MR_OVF_HIT_LSB + 1;
+localparam MR_OVF_FREE_LSB = MR_OVF_HIDX_LSB + OVF_IDX_BITS;
+localparam MR_OVF_FIDX_LSB = MR_OVF_FREE_LSB + 1;
+localparam MR_OVF_CNT_LSB  = MR_OVF_FIDX_LSB + OVF_IDX_BITS;
+localparam MR_OVE_VALID    = MR_OVF_CNT_LSB + OVF_CNT_BITS;
+localparam MR_OVE_FAMILY   = MR_OVE_VALID + 1;
+localparam MR_OVE_VRF_LSB  = MR_OVE_FAMILY + 1;
+localparam MR_OVE_LEN_LSB  = MR_OVE_VRF_LSB + VRF_BITS;
+localparam MR_OVE_ADDR_LSB = MR_OVE_LEN_LSB + LEN_BITS;
+localparam MR_OVE_NH_LSB   = MR_OVE_ADDR_LSB + ADDR_BITS;
+localparam MR_DEF_VALID    = MR_OVE_NH_LSB + NH_BITS;
+localparam MR_DEF_NH_LSB   = MR_DEF_VALID + 1;
+localparam MR_DEF_ERR_LSB  = MR_DEF_NH_LSB + NH_BITS;
+localparam MR_SETS_LSB     = MR_DEF_ERR_LSB + 2;
+localparam MR_AOVF_EXACT    = MR_SETS_LSB + NUM_BANKS * SET_BITS;
+localparam MR_AOVF_FREE     = MR_AOVF_EXACT + 1;
+localparam MR_AOVF_FIDX_LSB = MR_AOVF_FREE + 1;
+localparam MR_AOVF_CNT_LSB  = MR_AOVF_FIDX_LSB + ACL_OVF_IDX_BITS;
+localparam MR_AOE_VALID     = MR_AOVF_CNT_LSB + ACL_OVF_CNT_BITS;
+localparam MR_AOE_FAMILY    = MR_AOE_VALID + 1;
+localparam MR_AOE_LEN_LSB   = MR_AOE_FAMILY + 1;
+localparam MR_AOE_ADDR_LSB  = MR_AOE_LEN_LSB + LEN_BITS;
+localparam MR_AOE_KEY_LSB   = MR_AOE_ADDR_LSB + ADDR_BITS;
+localparam MR_AOE_PRIO_LSB  = MR_AOE_KEY_LSB + ACL_KEY_BITS;
+localparam MR_AOE_RES_LSB   = MR_AOE_PRIO_LSB + PRIORITY_BITS;
+localparam MR_BITS          = MR_AOE_RES_LSB + NH_BITS;
+
+// ACL overflow entry read by wtn_del for a READ_SLOT completion: the response
+// fields from MR_AOE_VALID up, with these offsets
+localparam AOR_VALID_BIT  = 0;
+localparam AOR_FAMILY_BIT = MR_AOE_FAMILY - MR_AOE_VALID;
+localparam AOR_LEN_LSB    = MR_AOE_LEN_LSB - MR_AOE_VALID;
+localparam AOR_ADDR_LSB   = MR_AOE_ADDR_LSB - MR_AOE_VALID;
+localparam AOR_KEY_LSB    = MR_AOE_KEY_LSB - MR_AOE_VALID;
+localparam AOR_PRIO_LSB   = MR_AOE_PRIO_LSB - MR_AOE_VALID;
+localparam AOR_RES_LSB    = MR_AOE_RES_LSB - MR_AOE_VALID;
+localparam AOR_BITS       = MR_BITS - MR_AOE_VALID;

@@ -11,15 +11,18 @@
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_del #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     clk,
     rst_n,
@@ -213,6 +216,7 @@ module wtn_del #(
   assign del_done_status = status_reg;
   assign del_mq_last = mq_last_reg;
   assign del_mq_data = {
+    {(ACL_OVF_IDX_BITS + PRIORITY_BITS + ACL_KEY_BITS) {1'b0}},
     1'b0,
     mq_idx_reg,
     mq_evalid_reg,
@@ -241,15 +245,18 @@ module wtn_del #(
   wire class_spill;
 
   wtn_ins_class #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_class (
       .class_cfg (class_cfg),
       .bank_owner(bank_owner),
@@ -274,7 +281,7 @@ module wtn_del #(
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       owner_word  = bank_owner[bank*BO_BITS+:BO_BITS];
       owner_class = class_cfg[owner_word[CLASS_BITS-1:0]*CC_BITS+:CC_BITS];
-      owned[bank] = owner_word[BO_BITS-1] && owner_class[CC_VALID_BIT];
+      owned[bank] = owner_word[BO_BITS-1] && !owner_word[BO_ACL_BIT] && owner_class[CC_VALID_BIT];
       if (owner_word[CLASS_BITS-1] == FAMILY_V4) begin
         bank_kinds[bank*2+:2] = KIND_V4;
       end else if (owner_class[CC_MAX_LSB+:LEN_BITS] <= V6_HALF_LEN) begin
@@ -301,15 +308,18 @@ module wtn_del #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   wtn_ins_pick #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_pick (
       .rsp_data  (mrsp_data),
       .scope     (pick_scope_reg),
@@ -668,16 +678,19 @@ module wtn_del #(
       (mq_op_reg == MOP_DEF_READ) || (mq_op_reg == MOP_OVF_READ);
 
   wtn_eng_seq #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .AGENT       (AGENT_DEL)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .AGENT         (AGENT_DEL)
   ) u_seq (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -12,16 +12,19 @@
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ecc_stuck #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4,
-    parameter FBANK_BITS   = 5
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32,
+    parameter FBANK_BITS     = 5
 ) (
     clk,
     rst_n,
@@ -588,10 +591,10 @@ module wtn_ecc_stuck #(
                   age_step[(entry-1)*STUCK_AGE_BITS+:STUCK_AGE_BITS];
             end
           end
-          state_next[0+:STATE_BITS] = REC_WAIT;
-          set_next[0+:SET_BITS]     = record_set_reg;
-          way_next[0+:WAY_BITS]     = insert_way;
-          syn_next[0+:SYN_BITS]     = insert_syn;
+          state_next[0+:STATE_BITS]   = REC_WAIT;
+          set_next[0+:SET_BITS]       = record_set_reg;
+          way_next[0+:WAY_BITS]       = insert_way;
+          syn_next[0+:SYN_BITS]       = insert_syn;
           age_next[0+:STUCK_AGE_BITS] = {STUCK_AGE_BITS{1'b0}};
         end
       end

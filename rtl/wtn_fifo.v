@@ -1,19 +1,22 @@
 // Flop FIFO with valid/ready on both sides
 module wtn_fifo #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
     // Taken with the common set to keep instances uniform
     /* verilator lint_off UNUSEDPARAM */
-    parameter REPAIR_DEPTH = 4,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32,
     /* verilator lint_on UNUSEDPARAM */
-    parameter WIDTH        = 8,
-    parameter DEPTH        = 4
+    parameter WIDTH          = 8,
+    parameter DEPTH          = 4
 ) (
     clk,
     rst_n,

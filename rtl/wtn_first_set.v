@@ -1,16 +1,19 @@
 // Lowest set bit and its index, as a log-depth tree
 module wtn_first_set #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4,
-    parameter WIDTH        = 8,
-    parameter INDEX_BITS   = (WIDTH > 1) ? $clog2(WIDTH) : 1
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32,
+    parameter WIDTH          = 8,
+    parameter INDEX_BITS     = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
     bits,
     found,
@@ -48,17 +51,20 @@ module wtn_first_set #(
       wire [INDEX_BITS-2:0] high_index;
 
       wtn_first_set #(
-          .NUM_BANKS   (NUM_BANKS),
-          .SET_BITS    (SET_BITS),
-          .WAYS        (WAYS),
-          .V4_BITS     (V4_BITS),
-          .V6_BITS     (V6_BITS),
-          .VRF_BITS    (VRF_BITS),
-          .NH_BITS     (NH_BITS),
-          .OVF_DEPTH   (OVF_DEPTH),
-          .REPAIR_DEPTH(REPAIR_DEPTH),
-          .WIDTH       (LOW_WIDTH),
-          .INDEX_BITS  (INDEX_BITS - 1)
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+          .WIDTH         (LOW_WIDTH),
+          .INDEX_BITS    (INDEX_BITS - 1)
       ) u_low (
           .bits (bits[LOW_WIDTH-1:0]),
           .found(low_found),
@@ -66,17 +72,20 @@ module wtn_first_set #(
       );
 
       wtn_first_set #(
-          .NUM_BANKS   (NUM_BANKS),
-          .SET_BITS    (SET_BITS),
-          .WAYS        (WAYS),
-          .V4_BITS     (V4_BITS),
-          .V6_BITS     (V6_BITS),
-          .VRF_BITS    (VRF_BITS),
-          .NH_BITS     (NH_BITS),
-          .OVF_DEPTH   (OVF_DEPTH),
-          .REPAIR_DEPTH(REPAIR_DEPTH),
-          .WIDTH       (HIGH_WIDTH),
-          .INDEX_BITS  (INDEX_BITS - 1)
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+          .WIDTH         (HIGH_WIDTH),
+          .INDEX_BITS    (INDEX_BITS - 1)
       ) u_high (
           .bits (bits[WIDTH-1:LOW_WIDTH]),
           .found(high_found),

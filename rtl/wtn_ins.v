@@ -11,15 +11,18 @@
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ins #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     clk,
     rst_n,
@@ -155,6 +158,7 @@ module wtn_ins #(
   assign ins_done_status = status_reg;
   assign ins_mq_last = mq_last_reg;
   assign ins_mq_data = {
+    {(ACL_OVF_IDX_BITS + PRIORITY_BITS + ACL_KEY_BITS) {1'b0}},
     1'b0,
     mq_idx_reg,
     mq_evalid_reg,
@@ -180,15 +184,18 @@ module wtn_ins #(
   wire class_spill;
 
   wtn_ins_class #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_class (
       .class_cfg (class_cfg),
       .bank_owner(bank_owner),
@@ -218,15 +225,18 @@ module wtn_ins #(
   wire [WAYS*2-1:0] pick_row_err;
 
   wtn_ins_pick #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_pick (
       .rsp_data  (mrsp_data),
       .scope     (scope_reg),
@@ -368,15 +378,18 @@ module wtn_ins #(
   wire walk_final;
 
   wtn_ins_walk #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_walk (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -642,16 +655,19 @@ module wtn_ins #(
       (mq_op_reg == MOP_DEF_READ);
 
   wtn_eng_seq #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .AGENT       (AGENT_INS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .AGENT         (AGENT_INS)
   ) u_seq (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -8,15 +8,18 @@
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ins_class #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     class_cfg,
     bank_owner,
@@ -98,7 +101,8 @@ module wtn_ins_class #(
 
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       owner_word = bank_owner[bank*BO_BITS+:BO_BITS];
-      bank_mask[bank] = found && owner_word[BO_BITS-1] && (owner_word[CLASS_BITS-1:0] == class_id);
+      bank_mask[bank] = found && owner_word[BO_BITS-1] && !owner_word[BO_ACL_BIT] &&
+          (owner_word[CLASS_BITS-1:0] == class_id);
     end
 
     gap = index_end - len;

@@ -12,15 +12,18 @@
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_key #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     clk,
     rst_n,
@@ -162,7 +165,8 @@ module wtn_key #(
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank_select
       wire [BO_BITS-1:0] owner = bank_owner[bank*BO_BITS+:BO_BITS];
       wire [CC_BITS-1:0] cfg = class_cfg[owner[CLASS_BITS-1:0]*CC_BITS+:CC_BITS];
-      wire owned = owner[BO_BITS-1] && cfg[CC_VALID_BIT] && (owner[CLASS_BITS-1] == s1_family);
+      wire owned = owner[BO_BITS-1] && !owner[BO_ACL_BIT] && cfg[CC_VALID_BIT] &&
+          (owner[CLASS_BITS-1] == s1_family);
       wire key_bank = key_slot && owned;
       wire move_bank = move_slot && owned && (owner[CLASS_BITS-1:0] == move_class);
       wire given_bank = (read_sets || write_row) && s1_mask[bank];
@@ -258,16 +262,19 @@ module wtn_key #(
       wire [ SET_BITS-1:0] hash;
 
       wtn_skew #(
-          .NUM_BANKS   (NUM_BANKS),
-          .SET_BITS    (SET_BITS),
-          .WAYS        (WAYS),
-          .V4_BITS     (V4_BITS),
-          .V6_BITS     (V6_BITS),
-          .VRF_BITS    (VRF_BITS),
-          .NH_BITS     (NH_BITS),
-          .OVF_DEPTH   (OVF_DEPTH),
-          .REPAIR_DEPTH(REPAIR_DEPTH),
-          .BANK        (bank)
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+          .BANK          (bank)
       ) u_skew (
           .fold(lane_fold),
           .hash(hash)

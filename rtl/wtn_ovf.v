@@ -7,15 +7,18 @@
 // taken from the entries in its cycle 4, which still hold its cycle-3 state
 // because the earliest later write lands at the end of that cycle.
 module wtn_ovf #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     clk,
     rst_n,
@@ -120,15 +123,18 @@ module wtn_ovf #(
       wire vrf_match;
 
       wtn_ovf_entry #(
-          .NUM_BANKS   (NUM_BANKS),
-          .SET_BITS    (SET_BITS),
-          .WAYS        (WAYS),
-          .V4_BITS     (V4_BITS),
-          .V6_BITS     (V6_BITS),
-          .VRF_BITS    (VRF_BITS),
-          .NH_BITS     (NH_BITS),
-          .OVF_DEPTH   (OVF_DEPTH),
-          .REPAIR_DEPTH(REPAIR_DEPTH)
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
       ) u_entry (
           .clk         (clk),
           .rst_n       (rst_n),
@@ -204,17 +210,20 @@ module wtn_ovf #(
   wire count_down = write_en && !s3_evalid && old_valid;
 
   wtn_popcount #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .WIDTH       (OVF_DEPTH),
-      .COUNT_BITS  (OVF_CNT_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .WIDTH         (OVF_DEPTH),
+      .COUNT_BITS    (OVF_CNT_BITS)
   ) u_flushed (
       .bits (s4_flush_reg),
       .count(flushed)
@@ -239,18 +248,21 @@ module wtn_ovf #(
   wire [OVF_IDX_BITS-1:0] free_index;
 
   wtn_ovf_level #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .INPUTS      (OVF_DEPTH),
-      .OUTPUTS     (LEVEL1),
-      .GROUP       (GROUP)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .INPUTS        (OVF_DEPTH),
+      .OUTPUTS       (LEVEL1),
+      .GROUP         (GROUP)
   ) u_level1 (
       .in_hit (s4_match_reg),
       .in_len (entry_len),
@@ -261,17 +273,20 @@ module wtn_ovf #(
   );
 
   wtn_first_set #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .WIDTH       (OVF_DEPTH),
-      .INDEX_BITS  (OVF_IDX_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .WIDTH         (OVF_DEPTH),
+      .INDEX_BITS    (OVF_IDX_BITS)
   ) u_exact (
       .bits (s4_exact_reg),
       .found(exact_found),
@@ -279,17 +294,20 @@ module wtn_ovf #(
   );
 
   wtn_first_set #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .WIDTH       (OVF_DEPTH),
-      .INDEX_BITS  (OVF_IDX_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .WIDTH         (OVF_DEPTH),
+      .INDEX_BITS    (OVF_IDX_BITS)
   ) u_free (
       .bits (~entry_valid),
       .found(free_found),
@@ -372,18 +390,21 @@ module wtn_ovf #(
   wire [LEVEL2*NH_BITS-1:0] level2_nh;
 
   wtn_ovf_level #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .INPUTS      (LEVEL1),
-      .OUTPUTS     (LEVEL2),
-      .GROUP       (GROUP)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .INPUTS        (LEVEL1),
+      .OUTPUTS       (LEVEL2),
+      .GROUP         (GROUP)
   ) u_level2 (
       .in_hit (s5_hit_reg),
       .in_len (s5_len_reg),
@@ -438,17 +459,20 @@ module wtn_ovf #(
   wire [LEVEL2-1:0] unused_select;
 
   wtn_len_pick #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .COUNT       (LEVEL2),
-      .PAYLOAD_BITS(NH_BITS)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .COUNT         (LEVEL2),
+      .PAYLOAD_BITS  (NH_BITS)
   ) u_final (
       .in_hit     (s6_hit_reg),
       .in_len     (s6_len_reg),

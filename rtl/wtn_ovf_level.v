@@ -1,17 +1,20 @@
 // One level of the overflow length tree, GROUP candidates to one
 module wtn_ovf_level #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4,
-    parameter INPUTS       = 128,
-    parameter OUTPUTS      = 32,
-    parameter GROUP        = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32,
+    parameter INPUTS         = 128,
+    parameter OUTPUTS        = 32,
+    parameter GROUP          = 4
 ) (
     in_hit,
     in_len,
@@ -57,17 +60,20 @@ module wtn_ovf_level #(
       wire [GROUP-1:0] unused_select;
 
       wtn_len_pick #(
-          .NUM_BANKS   (NUM_BANKS),
-          .SET_BITS    (SET_BITS),
-          .WAYS        (WAYS),
-          .V4_BITS     (V4_BITS),
-          .V6_BITS     (V6_BITS),
-          .VRF_BITS    (VRF_BITS),
-          .NH_BITS     (NH_BITS),
-          .OVF_DEPTH   (OVF_DEPTH),
-          .REPAIR_DEPTH(REPAIR_DEPTH),
-          .COUNT       (GROUP),
-          .PAYLOAD_BITS(NH_BITS)
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+          .COUNT         (GROUP),
+          .PAYLOAD_BITS  (NH_BITS)
       ) u_pick (
           .in_hit     (padded_hit[group*GROUP+:GROUP]),
           .in_len     (padded_len[group*GROUP*LEN_BITS+:GROUP*LEN_BITS]),

@@ -24,7 +24,6 @@ module wtn_prefix_care #(
   // Each unit uses a subset of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   // Bit i counts when i < len. The length's high and low parts are compared

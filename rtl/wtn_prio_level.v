@@ -28,7 +28,6 @@ module wtn_prio_level #(
   // Each unit uses a subset of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam PADDED = OUTPUTS * GROUP;

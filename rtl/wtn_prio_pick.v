@@ -30,7 +30,6 @@ module wtn_prio_pick #(
   // Each unit uses a subset of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam PAIRS = (COUNT > 1) ? COUNT * (COUNT - 1) / 2 : 1;

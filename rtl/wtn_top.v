@@ -9,25 +9,34 @@
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_top #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
 ) (
     input wire clk,
     input wire rst_n,
 
-    input  wire                s_search_valid,
-    output wire                s_search_ready,
-    input  wire [VRF_BITS-1:0] s_search_vrf,
-    input  wire                s_search_family,
-    input  wire [ V6_BITS-1:0] s_search_addr,
-    input  wire [        15:0] s_search_tag,
+    input  wire                   s_search_valid,
+    output wire                   s_search_ready,
+    input  wire [   VRF_BITS-1:0] s_search_vrf,
+    input  wire                   s_search_family,
+    input  wire [    V6_BITS-1:0] s_search_addr,
+    input  wire [           15:0] s_search_tag,
+    input  wire [    V6_BITS-1:0] s_search_src_addr,
+    input  wire [            7:0] s_search_proto,
+    input  wire [           15:0] s_search_sport,
+    input  wire [           15:0] s_search_dport,
+    input  wire                   s_search_l4_valid,
+    input  wire [ACL_ID_BITS-1:0] s_search_acl_id,
 
     output wire               m_result_valid,
     input  wire               m_result_ready,
@@ -36,6 +45,10 @@ module wtn_top #(
     output wire [        7:0] m_result_len,
     output wire [NH_BITS-1:0] m_result_nh,
     output wire               m_result_error,
+    output wire               m_result_acl_hit,
+    output wire [NH_BITS-1:0] m_result_acl_result,
+    output wire [       15:0] m_result_acl_priority,
+    output wire               m_result_acl_error,
 
     input  wire        s_cmd_tvalid,
     output wire        s_cmd_tready,
@@ -79,6 +92,22 @@ module wtn_top #(
   localparam CREDIT_BITS = $clog2(RESULT_FIFO_DEPTH + 1);
   localparam [CREDIT_BITS-1:0] CREDIT_MAX = RESULT_FIFO_DEPTH;
   localparam BANK_SLOTS = NUM_BANKS * WAYS;
+
+  // ACL lookup: the ports are in place, the ACL search path is not yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [V6_BITS+ACL_ID_BITS+40:0] acl_search_unused = {
+    s_search_src_addr,
+    s_search_proto,
+    s_search_sport,
+    s_search_dport,
+    s_search_l4_valid,
+    s_search_acl_id
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign m_result_acl_hit      = 1'b0;
+  assign m_result_acl_result   = {NH_BITS{1'b0}};
+  assign m_result_acl_priority = 16'd0;
+  assign m_result_acl_error    = 1'b0;
 
   // Configuration and status
   wire [NUM_CLASSES*CC_BITS-1:0] class_cfg;
@@ -185,15 +214,18 @@ module wtn_top #(
   reg [MQ_BITS-1:0] issue_data;
 
   wtn_sched #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_sched (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -289,15 +321,18 @@ module wtn_top #(
   wire s7_force_miss;
 
   wtn_slot_pipe #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_pipe (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -360,15 +395,18 @@ module wtn_top #(
 
   // Key formation
   wtn_key #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_key (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -398,15 +436,18 @@ module wtn_top #(
   generate
     for (b = 0; b < NUM_BANKS; b = b + 1) begin : g_bank
       wtn_bank #(
-          .NUM_BANKS   (NUM_BANKS),
-          .SET_BITS    (SET_BITS),
-          .WAYS        (WAYS),
-          .V4_BITS     (V4_BITS),
-          .V6_BITS     (V6_BITS),
-          .VRF_BITS    (VRF_BITS),
-          .NH_BITS     (NH_BITS),
-          .OVF_DEPTH   (OVF_DEPTH),
-          .REPAIR_DEPTH(REPAIR_DEPTH)
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
       ) u_bank (
           .clk     (clk),
           .rst_n   (rst_n),
@@ -437,15 +478,18 @@ module wtn_top #(
   wire [NUM_BANKS-1:0] s7_mrsp_read;
 
   wtn_cmp #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_cmp (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -495,15 +539,18 @@ module wtn_top #(
   wire [NH_BITS-1:0] s7_ovf_rd_nh;
 
   wtn_ovf #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_ovf (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -560,15 +607,18 @@ module wtn_top #(
   endgenerate
 
   wtn_arb #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_arb (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -633,6 +683,8 @@ module wtn_top #(
   assign mrsp_data[MR_DEF_NH_LSB+:NH_BITS] = s7_def_nh;
   assign mrsp_data[MR_DEF_ERR_LSB+:2] = s7_def_err;
   assign mrsp_data[MR_SETS_LSB+:SETS_BITS] = s7_rpt_sets;
+  // ACL overflow fields: no ACL overflow store yet
+  assign mrsp_data[MR_BITS-1:MR_AOVF_EXACT] = {(MR_BITS - MR_AOVF_EXACT) {1'b0}};
 
   // Occupancy per class
   reg [NUM_CLASSES*OCC_BITS-1:0] class_occ_reg;
@@ -640,7 +692,8 @@ module wtn_top #(
   wire [CLASS_BITS-1:0] written_class = written_owner[CLASS_BITS-1:0];
   wire s3_maint = s3_valid && !s3_search;
   wire occ_clear = s3_maint && s3_op == MOP_INIT_ROW && s3_first_set == {SET_BITS{1'b0}};
-  wire occ_move = s3_maint && s3_op == MOP_WRITE_ROW && written_owner[BO_BITS-1];
+  wire occ_move = s3_maint && s3_op == MOP_WRITE_ROW && written_owner[BO_BITS-1] &&
+      !written_owner[BO_ACL_BIT];
   wire [OCC_BITS-1:0] occ_delta = {
     {(OCC_BITS - DELTA_BITS) {s3_occ_delta[DELTA_BITS-1]}}, s3_occ_delta
   };
@@ -666,15 +719,18 @@ module wtn_top #(
 
   // Registers and interrupts
   wtn_csr #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_csr (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -744,15 +800,18 @@ module wtn_top #(
 
   // Command parser and completions
   wtn_cmd #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_cmd (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -797,15 +856,18 @@ module wtn_top #(
 
   // Insert engine
   wtn_ins #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_ins (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -832,15 +894,18 @@ module wtn_top #(
 
   // Delete, modify, flush and slot access engine
   wtn_del #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_del (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -881,15 +946,18 @@ module wtn_top #(
 
   // Init sweep, repair, scrub and fault queue
   wtn_ecc #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_ecc (
       .clk              (clk),
       .rst_n            (rst_n),

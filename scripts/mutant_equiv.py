@@ -24,7 +24,7 @@ import sys
 from pathlib import Path
 
 REDUCED = ("NUM_BANKS=2,SET_BITS=3,WAYS=2,V4_BITS=8,V6_BITS=8,VRF_BITS=2,NH_BITS=4,"
-           "OVF_DEPTH=4,REPAIR_DEPTH=2")
+           "OVF_DEPTH=4,REPAIR_DEPTH=2,ACL_ID_BITS=2,RANGE_CHECKERS=2,ACL_OVF_DEPTH=4")
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+|reg\s+)?(\[[^\]]+\])?\s*([A-Za-z_]\w*)\s*;", re.M)
 TOP = "wtn_equiv_wrapper"
 # Wall-clock limit of the proof in seconds; a proof that reaches it fails

@@ -28,7 +28,7 @@ export VERILOG_DEFINES      = -DWTN_ASAP7_MACROS
 export SDC_FILE             = $(WTN_ROOT)/syn/constraint.sdc
 
 ifeq ($(WTN_SIZE),pnr)
-export VERILOG_TOP_PARAMS = NUM_BANKS 2 SET_BITS 9 VRF_BITS 9 OVF_DEPTH 16
+export VERILOG_TOP_PARAMS = NUM_BANKS 2 SET_BITS 9 VRF_BITS 9 OVF_DEPTH 16 ACL_OVF_DEPTH 4
 endif
 
 # Synthesis

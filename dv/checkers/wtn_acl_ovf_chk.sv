@@ -39,7 +39,6 @@ module wtn_acl_ovf_chk #(
 );
 
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
 
   localparam int DEPTH = ACL_OVF_DEPTH;
   localparam int STORED_KEY_BITS = ACL_KEY_BITS - ACLK_SPORT_LSB;

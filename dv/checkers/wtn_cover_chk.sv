@@ -14,7 +14,10 @@ module wtn_cover_top_chk #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 ) (
     clk,
     rst_n,
@@ -361,7 +364,8 @@ module wtn_cover_top_chk #(
       end
       banks = 0;
       for (int b = 0; b < NUM_BANKS; b++)
-        if (bank_owner[b*BO_BITS+CLASS_BITS] && int'(bank_owner[b*BO_BITS+:CLASS_BITS]) == c)
+        if (bank_owner[b*BO_BITS+BO_BITS-1] && !bank_owner[b*BO_BITS+BO_ACL_BIT] &&
+            int'(bank_owner[b*BO_BITS+:CLASS_BITS]) == c)
           banks++;
       if (min_len == 0) rule_broken[RULE_MIN_ZERO] = 1'b1;
       if (min_len > max_len) rule_broken[RULE_MIN_ABOVE_MAX] = 1'b1;
@@ -374,7 +378,8 @@ module wtn_cover_top_chk #(
       if (banks == 0) rule_broken[RULE_NO_BANK] = 1'b1;
     end
     for (int b = 0; b < NUM_BANKS; b++)
-      if (bank_owner[b*BO_BITS+CLASS_BITS] && !class_on(int'(bank_owner[b*BO_BITS+:CLASS_BITS])))
+      if (bank_owner[b*BO_BITS+BO_BITS-1] &&
+          (bank_owner[b*BO_BITS+BO_ACL_BIT] || !class_on(int'(bank_owner[b*BO_BITS+:CLASS_BITS]))))
         rule_broken[RULE_ORPHAN_BANK] = 1'b1;
   end
 
@@ -416,7 +421,10 @@ module wtn_cover_ins_chk #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 ) (
     clk,
     rst_n,
@@ -723,7 +731,10 @@ module wtn_cover_ecc_chk #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 ) (
     input logic clk,
     input logic rst_n,

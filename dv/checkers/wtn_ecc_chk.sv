@@ -9,6 +9,9 @@ module wtn_ecc_chk #(
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
     parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32,
     parameter MQ_WIDTH     = 1
 ) (
     input logic                clk,
@@ -208,6 +211,9 @@ endmodule
 
 module wtn_ecc_queue_chk #(
     parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32,
     parameter KEY_BITS     = 12
 ) (
     input logic                              clk,

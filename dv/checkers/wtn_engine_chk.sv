@@ -9,6 +9,9 @@ module wtn_engine_chk #(
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
     parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32,
     parameter AGENT        = 2,
     parameter WALKS        = 0
 ) (

@@ -8,7 +8,10 @@ module wtn_flush_chk #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -18,7 +21,7 @@ module wtn_flush_chk #(
     input logic [SET_BITS-1:0] sweep_set_reg,
     input logic                del_mq_valid,
     input logic                del_mq_ready,
-    input logic [         3:0] mq_op_reg,
+    input logic [         4:0] mq_op_reg,
     input logic [NUM_BANKS-1:0] mq_mask_reg,
     input logic                del_fault_valid,
     input logic [    WAYS-1:0] del_fault_ways

@@ -8,7 +8,10 @@ module wtn_leak_chk #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 ) (
     clk,
     rst_n,
@@ -187,7 +190,7 @@ module wtn_leak_chk #(
       automatic longint expected = 0;
       automatic logic   clean = 1'b1;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        if (bank_owner[bank*BO_BITS+BO_BITS-1] &&
+        if (bank_owner[bank*BO_BITS+BO_BITS-1] && !bank_owner[bank*BO_BITS+BO_ACL_BIT] &&
             bank_owner[bank*BO_BITS+:CLASS_BITS] == CLASS_BITS'(class_index)) begin
           expected += longint'(bank_count[bank]);
           clean &= !tainted[bank];
@@ -399,7 +402,7 @@ module wtn_leak_chk #(
     heads = '0;
     head_raw = '0;
     keys = '0;
-    if (owner[BO_BITS-1] && span <= WAYS) begin
+    if (owner[BO_BITS-1] && !owner[BO_ACL_BIT] && span <= WAYS) begin
       for (int way = 0; way + span <= WAYS; way += span) begin
         automatic logic [SLOT_DATA_BITS-1:0] head = row[way*SLOT_BITS+:SLOT_DATA_BITS];
         automatic logic [4*SLOT_PAYLOAD_BITS-1:0] payload = '0;
@@ -658,5 +661,8 @@ bind wtn_top wtn_leak_chk #(
     .VRF_BITS    (VRF_BITS),
     .NH_BITS     (NH_BITS),
     .OVF_DEPTH   (OVF_DEPTH),
-    .REPAIR_DEPTH(REPAIR_DEPTH)
+    .REPAIR_DEPTH(REPAIR_DEPTH),
+    .ACL_ID_BITS(ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
 ) u_leak_chk (.*);

@@ -8,7 +8,10 @@ module wtn_search_chk #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -237,7 +240,10 @@ bind wtn_cmp wtn_search_chk #(
     .VRF_BITS    (VRF_BITS),
     .NH_BITS     (NH_BITS),
     .OVF_DEPTH   (OVF_DEPTH),
-    .REPAIR_DEPTH(REPAIR_DEPTH)
+    .REPAIR_DEPTH(REPAIR_DEPTH),
+    .ACL_ID_BITS(ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
 ) u_search_chk (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -8,7 +8,10 @@ module wtn_top_chk #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 ) (
     input logic clk,
     input logic rst_n,

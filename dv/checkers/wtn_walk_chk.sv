@@ -8,7 +8,10 @@ module wtn_walk_chk #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 ) (
     clk,
     rst_n,
@@ -385,7 +388,10 @@ bind wtn_top wtn_walk_chk #(
     .VRF_BITS    (VRF_BITS),
     .NH_BITS     (NH_BITS),
     .OVF_DEPTH   (OVF_DEPTH),
-    .REPAIR_DEPTH(REPAIR_DEPTH)
+    .REPAIR_DEPTH(REPAIR_DEPTH),
+    .ACL_ID_BITS(ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
 ) u_walk_chk (
     .clk            (clk),
     .rst_n          (rst_n),

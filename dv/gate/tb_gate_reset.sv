@@ -37,6 +37,10 @@ module tb_gate_reset #(
   wire [7:0] m_result_len;
   wire [NH_BITS-1:0] m_result_nh;
   wire m_result_error;
+  wire m_result_acl_hit;
+  wire [NH_BITS-1:0] m_result_acl_result;
+  wire [15:0] m_result_acl_priority;
+  wire m_result_acl_error;
   wire s_cmd_tready;
   wire m_cpl_tvalid;
   wire [63:0] m_cpl_tdata;
@@ -60,6 +64,12 @@ module tb_gate_reset #(
       .s_search_family(1'bx),
       .s_search_addr  ({V6_BITS{1'bx}}),
       .s_search_tag   (16'bx),
+      .s_search_src_addr('x),
+      .s_search_proto('x),
+      .s_search_sport('x),
+      .s_search_dport('x),
+      .s_search_l4_valid('x),
+      .s_search_acl_id('x),
       .m_result_valid (m_result_valid),
       .m_result_ready (m_result_ready),
       .m_result_tag   (m_result_tag),
@@ -67,6 +77,10 @@ module tb_gate_reset #(
       .m_result_len   (m_result_len),
       .m_result_nh    (m_result_nh),
       .m_result_error (m_result_error),
+      .m_result_acl_hit(m_result_acl_hit),
+      .m_result_acl_result(m_result_acl_result),
+      .m_result_acl_priority(m_result_acl_priority),
+      .m_result_acl_error(m_result_acl_error),
       .s_cmd_tvalid   (s_cmd_tvalid),
       .s_cmd_tready   (s_cmd_tready),
       .s_cmd_tdata    (64'bx),

@@ -10,6 +10,9 @@
   localparam NH_BITS = 4;
   localparam OVF_DEPTH = 4;
   localparam REPAIR_DEPTH = 2;
+  localparam ACL_ID_BITS = 2;
+  localparam RANGE_CHECKERS = 2;
+  localparam ACL_OVF_DEPTH = 4;
 `else
   localparam NUM_BANKS = 16;
   localparam SET_BITS = 12;
@@ -20,4 +23,7 @@
   localparam NH_BITS = 20;
   localparam OVF_DEPTH = 128;
   localparam REPAIR_DEPTH = 4;
+  localparam ACL_ID_BITS = 8;
+  localparam RANGE_CHECKERS = 16;
+  localparam ACL_OVF_DEPTH = 32;
 `endif

@@ -2,16 +2,7 @@
 package wtn_acl_pkg;
   import wtn_tb_pkg::*;
 
-  // ACL sizes and codes
-`ifdef WTN_REDUCED
-  localparam int ACL_ID_BITS = 2;
-  localparam int RANGE_CHECKERS = 2;
-  localparam int ACL_OVF_DEPTH = 4;
-`else
-  localparam int ACL_ID_BITS = 8;
-  localparam int RANGE_CHECKERS = 16;
-  localparam int ACL_OVF_DEPTH = 32;
-`endif
+  // ACL sizes and codes; ACL_ID_BITS, RANGE_CHECKERS and ACL_OVF_DEPTH come from wtn_tb_pkg
   localparam int ACL_RESULT_BITS = NH_BITS;
   localparam int ACL_TABLES = 1 << ACL_ID_BITS;
   localparam int ACL_MATERIAL_BITS = ACLM_TABLE_LSB + ACL_ID_BITS;

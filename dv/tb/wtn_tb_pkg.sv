@@ -11,6 +11,9 @@ package wtn_tb_pkg;
   localparam int NH_BITS = 4;
   localparam int OVF_DEPTH = 4;
   localparam int REPAIR_DEPTH = 2;
+  localparam int ACL_ID_BITS = 2;
+  localparam int RANGE_CHECKERS = 2;
+  localparam int ACL_OVF_DEPTH = 4;
 `else
   localparam int NUM_BANKS = 16;
   localparam int SET_BITS = 12;
@@ -21,6 +24,9 @@ package wtn_tb_pkg;
   localparam int NH_BITS = 20;
   localparam int OVF_DEPTH = 128;
   localparam int REPAIR_DEPTH = 4;
+  localparam int ACL_ID_BITS = 8;
+  localparam int RANGE_CHECKERS = 16;
+  localparam int ACL_OVF_DEPTH = 32;
 `endif
 
 `include "wtn_defs.vh"

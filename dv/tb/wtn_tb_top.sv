@@ -14,7 +14,10 @@ module wtn_tb_top #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 ) ();
   import wtn_tb_pkg::wtn_model;
   import wtn_tb_pkg::cmd_t;
@@ -62,6 +65,12 @@ module wtn_tb_top #(
   logic                    s_search_family = 0;
   logic [     V6_BITS-1:0] s_search_addr = 0;
   logic [            15:0] s_search_tag = 0;
+  logic [     V6_BITS-1:0] s_search_src_addr = 0;
+  logic [             7:0] s_search_proto = 0;
+  logic [            15:0] s_search_sport = 0;
+  logic [            15:0] s_search_dport = 0;
+  logic                    s_search_l4_valid = 0;
+  logic [ ACL_ID_BITS-1:0] s_search_acl_id = 0;
   logic                    m_result_valid;
   logic                    m_result_ready = 0;
   logic [            15:0] m_result_tag;
@@ -69,6 +78,10 @@ module wtn_tb_top #(
   logic [             7:0] m_result_len;
   logic [     NH_BITS-1:0] m_result_nh;
   logic                    m_result_error;
+  logic                    m_result_acl_hit;
+  logic [     NH_BITS-1:0] m_result_acl_result;
+  logic [            15:0] m_result_acl_priority;
+  logic                    m_result_acl_error;
   logic                    s_cmd_tvalid = 0;
   logic                    s_cmd_tready;
   logic [            63:0] s_cmd_tdata = 0;
@@ -107,7 +120,10 @@ module wtn_tb_top #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -117,6 +133,12 @@ module wtn_tb_top #(
       .s_search_family(s_search_family),
       .s_search_addr  (s_search_addr),
       .s_search_tag   (s_search_tag),
+      .s_search_src_addr(s_search_src_addr),
+      .s_search_proto(s_search_proto),
+      .s_search_sport(s_search_sport),
+      .s_search_dport(s_search_dport),
+      .s_search_l4_valid(s_search_l4_valid),
+      .s_search_acl_id(s_search_acl_id),
       .m_result_valid (m_result_valid),
       .m_result_ready (m_result_ready),
       .m_result_tag   (m_result_tag),
@@ -124,6 +146,10 @@ module wtn_tb_top #(
       .m_result_len   (m_result_len),
       .m_result_nh    (m_result_nh),
       .m_result_error (m_result_error),
+      .m_result_acl_hit(m_result_acl_hit),
+      .m_result_acl_result(m_result_acl_result),
+      .m_result_acl_priority(m_result_acl_priority),
+      .m_result_acl_error(m_result_acl_error),
       .s_cmd_tvalid   (s_cmd_tvalid),
       .s_cmd_tready   (s_cmd_tready),
       .s_cmd_tdata    (s_cmd_tdata),

@@ -13,7 +13,10 @@ module arb_longest_harness #(
     parameter VRF_BITS     = 2,
     parameter NH_BITS      = 4,
     parameter OVF_DEPTH    = 4,
-    parameter REPAIR_DEPTH = 2
+    parameter REPAIR_DEPTH = 2,
+    parameter ACL_ID_BITS = 2,
+    parameter RANGE_CHECKERS = 2,
+    parameter ACL_OVF_DEPTH = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -154,6 +157,9 @@ module arb_longest_harness #(
           .NH_BITS     (NH_BITS),
           .OVF_DEPTH   (OVF_DEPTH),
           .REPAIR_DEPTH(REPAIR_DEPTH),
+          .ACL_ID_BITS(ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH(ACL_OVF_DEPTH),
           .DATA_BITS   (SLOT_DATA_BITS),
           .CHECK_BITS  (SLOT_CHECK_BITS)
       ) u_dec (
@@ -187,6 +193,9 @@ module arb_longest_harness #(
           .NH_BITS     (NH_BITS),
           .OVF_DEPTH   (OVF_DEPTH),
           .REPAIR_DEPTH(REPAIR_DEPTH),
+          .ACL_ID_BITS(ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH(ACL_OVF_DEPTH),
           .DATA_BITS   (DEF_DATA_BITS),
           .CHECK_BITS  (DEF_CHECK_BITS)
       ) u_dec (
@@ -246,7 +255,10 @@ module arb_longest_harness #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_cmp (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -287,7 +299,10 @@ module arb_longest_harness #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_ovf (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -334,7 +349,10 @@ module arb_longest_harness #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_arb (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -461,7 +479,7 @@ module arb_longest_harness #(
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       owner = bank_owner[bank*BO_BITS+:BO_BITS];
       cfg = class_cfg[owner[CLASS_BITS-1:0]*CC_BITS+:CC_BITS];
-      live = bank_read[bank] && owner[BO_BITS-1] && cfg[CC_VALID_BIT] &&
+      live = bank_read[bank] && owner[BO_BITS-1] && !owner[BO_ACL_BIT] && cfg[CC_VALID_BIT] &&
           (owner[CLASS_BITS-1] == family_pipe[5]);
       base_len = (cfg[CC_MIN_LSB+:LEN_BITS] > cfg[CC_P_LSB+:LEN_BITS]) ?
           cfg[CC_MIN_LSB+:LEN_BITS] : cfg[CC_P_LSB+:LEN_BITS];

@@ -14,7 +14,10 @@ module cmd_order_harness #(
     parameter VRF_BITS     = 2,
     parameter NH_BITS      = 4,
     parameter OVF_DEPTH    = 4,
-    parameter REPAIR_DEPTH = 2
+    parameter REPAIR_DEPTH = 2,
+    parameter ACL_ID_BITS = 2,
+    parameter RANGE_CHECKERS = 2,
+    parameter ACL_OVF_DEPTH = 4
 ) (
     clk,
     rst_n,
@@ -82,7 +85,10 @@ module cmd_order_harness #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_cmd (
       .clk             (clk),
       .rst_n           (rst_n),

@@ -9,6 +9,9 @@ module engine_bound_del_harness #(
     parameter NH_BITS      = 4,
     parameter OVF_DEPTH    = 4,
     parameter REPAIR_DEPTH = 2,
+    parameter ACL_ID_BITS = 2,
+    parameter RANGE_CHECKERS = 2,
+    parameter ACL_OVF_DEPTH = 4,
     parameter GRANT_WAIT   = 16,
     parameter PROPERTIES   = 7
 ) (
@@ -92,7 +95,10 @@ module engine_bound_del_harness #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_del (
       .clk            (clk),
       .rst_n          (rst_n),

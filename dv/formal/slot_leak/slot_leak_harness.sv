@@ -10,6 +10,9 @@ module slot_leak_harness #(
     parameter NH_BITS      = 4,
     parameter OVF_DEPTH    = 4,
     parameter REPAIR_DEPTH = 2,
+    parameter ACL_ID_BITS = 2,
+    parameter RANGE_CHECKERS = 2,
+    parameter ACL_OVF_DEPTH = 4,
     parameter RESIDENT     = 0
 ) (
     input wire clk,
@@ -45,7 +48,7 @@ module slot_leak_harness #(
   localparam [NUM_CLASSES*CC_BITS-1:0] LAYOUT_CFG = {
     {((NUM_CLASSES - 1) * CC_BITS) {1'b0}}, CLASS_CFG
   };
-  localparam [BO_BITS-1:0] OWNER_CLASS0 = {1'b1, {CLASS_BITS{1'b0}}};
+  localparam [BO_BITS-1:0] OWNER_CLASS0 = {1'b1, 1'b0, {CLASS_BITS{1'b0}}};
   localparam [NUM_BANKS*BO_BITS-1:0] LAYOUT_OWNER = {NUM_BANKS{OWNER_CLASS0}};
 
   // Address bits outside the index field (prefix bits P-SET_BITS to P-1)

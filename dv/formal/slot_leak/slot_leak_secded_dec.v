@@ -13,6 +13,9 @@ module wtn_secded_dec #(
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
     parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32,
     parameter DATA_BITS    = 64,
     parameter CHECK_BITS   = 8
 ) (

@@ -9,7 +9,10 @@ module slot_occ_harness #(
     parameter VRF_BITS     = 2,
     parameter NH_BITS      = 4,
     parameter OVF_DEPTH    = 4,
-    parameter REPAIR_DEPTH = 2
+    parameter REPAIR_DEPTH = 2,
+    parameter ACL_ID_BITS = 2,
+    parameter RANGE_CHECKERS = 2,
+    parameter ACL_OVF_DEPTH = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -161,7 +164,7 @@ module slot_occ_harness #(
     for (class_index = 0; class_index < NUM_CLASSES; class_index = class_index + 1) begin
       slot_count[class_index] = {OCC_BITS{1'b0}};
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-        if (bank_owner[bank*BO_BITS+BO_BITS-1] &&
+        if (bank_owner[bank*BO_BITS+BO_BITS-1] && !bank_owner[bank*BO_BITS+BO_ACL_BIT] &&
             bank_owner[bank*BO_BITS+:CLASS_BITS] == class_index[CLASS_BITS-1:0]) begin
           slot_count[class_index] = slot_count[class_index] +
               {{(OCC_BITS - COUNT_BITS) {1'b0}}, bank_count[bank]};

@@ -8,7 +8,10 @@ module key_sets_harness #(
     parameter VRF_BITS     = 2,
     parameter NH_BITS      = 4,
     parameter OVF_DEPTH    = 4,
-    parameter REPAIR_DEPTH = 2
+    parameter REPAIR_DEPTH = 2,
+    parameter ACL_ID_BITS = 2,
+    parameter RANGE_CHECKERS = 2,
+    parameter ACL_OVF_DEPTH = 4
 ) (
     clk,
     choice,
@@ -82,7 +85,7 @@ module key_sets_harness #(
   wire [CC_BITS-1:0] class_word = {1'b1, index_end, max_len, min_len};
   wire [NUM_CLASSES*CC_BITS-1:0] class_cfg = {{((NUM_CLASSES - 1) * CC_BITS) {1'b0}}, class_word}
       << (class_id * CC_BITS);
-  wire [NUM_BANKS*BO_BITS-1:0] bank_owner = {NUM_BANKS{1'b1, class_id}};
+  wire [NUM_BANKS*BO_BITS-1:0] bank_owner = {NUM_BANKS{1'b1, 1'b0, class_id}};
 
   `include "walk_visible_skew.vh"
 
@@ -109,7 +112,10 @@ module key_sets_harness #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_key (
       .clk         (clk),
       .rst_n       (rst_n),

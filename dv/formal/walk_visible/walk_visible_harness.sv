@@ -9,6 +9,9 @@ module walk_visible_harness #(
     parameter NH_BITS      = 4,
     parameter OVF_DEPTH    = 4,
     parameter REPAIR_DEPTH = 2,
+    parameter ACL_ID_BITS = 2,
+    parameter RANGE_CHECKERS = 2,
+    parameter ACL_OVF_DEPTH = 4,
     parameter CLASS_FAMILY = 0,
     parameter CLASS_MIN    = 5,
     parameter CLASS_MAX    = 8,
@@ -92,7 +95,7 @@ module walk_visible_harness #(
   wire [CC_BITS-1:0] class_word = {1'b1, index_end, max_len, min_len};
   wire [NUM_CLASSES*CC_BITS-1:0] class_cfg = {{((NUM_CLASSES - 1) * CC_BITS) {1'b0}}, class_word}
       << (class_id * CC_BITS);
-  wire [NUM_BANKS*BO_BITS-1:0] bank_owner = {NUM_BANKS{1'b1, class_id}};
+  wire [NUM_BANKS*BO_BITS-1:0] bank_owner = {NUM_BANKS{1'b1, 1'b0, class_id}};
 
   `include "walk_visible_skew.vh"
 
@@ -325,7 +328,10 @@ module walk_visible_harness #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_ins (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -8,7 +8,10 @@ module tb_top_smoke #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 );
 
   `include "wtn_defs.vh"
@@ -58,6 +61,10 @@ module tb_top_smoke #(
   logic [7:0] m_result_len;
   logic [NH_BITS-1:0] m_result_nh;
   logic m_result_error;
+  logic m_result_acl_hit;
+  logic [NH_BITS-1:0] m_result_acl_result;
+  logic [15:0] m_result_acl_priority;
+  logic m_result_acl_error;
   logic s_cmd_tready;
   logic m_cpl_tvalid;
   logic [63:0] m_cpl_tdata;
@@ -89,7 +96,10 @@ module tb_top_smoke #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -99,6 +109,12 @@ module tb_top_smoke #(
       .s_search_family(s_search_family),
       .s_search_addr  (s_search_addr),
       .s_search_tag   (s_search_tag),
+      .s_search_src_addr('0),
+      .s_search_proto('0),
+      .s_search_sport('0),
+      .s_search_dport('0),
+      .s_search_l4_valid('0),
+      .s_search_acl_id('0),
       .m_result_valid (m_result_valid),
       .m_result_ready (m_result_ready),
       .m_result_tag   (m_result_tag),
@@ -106,6 +122,10 @@ module tb_top_smoke #(
       .m_result_len   (m_result_len),
       .m_result_nh    (m_result_nh),
       .m_result_error (m_result_error),
+      .m_result_acl_hit(m_result_acl_hit),
+      .m_result_acl_result(m_result_acl_result),
+      .m_result_acl_priority(m_result_acl_priority),
+      .m_result_acl_error(m_result_acl_error),
       .s_cmd_tvalid   (1'b0),
       .s_cmd_tready   (s_cmd_tready),
       .s_cmd_tdata    (64'd0),

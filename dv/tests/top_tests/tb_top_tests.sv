@@ -11,7 +11,10 @@ module tb_top_tests;
       .VRF_BITS    (wtn_tb_pkg::VRF_BITS),
       .NH_BITS     (wtn_tb_pkg::NH_BITS),
       .OVF_DEPTH   (wtn_tb_pkg::OVF_DEPTH),
-      .REPAIR_DEPTH(wtn_tb_pkg::REPAIR_DEPTH)
+      .REPAIR_DEPTH(wtn_tb_pkg::REPAIR_DEPTH),
+      .ACL_ID_BITS(wtn_tb_pkg::ACL_ID_BITS),
+      .RANGE_CHECKERS(wtn_tb_pkg::RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(wtn_tb_pkg::ACL_OVF_DEPTH)
   ) h ();
 
   top_lookup u_lookup ();

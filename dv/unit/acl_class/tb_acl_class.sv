@@ -18,7 +18,6 @@ module tb_acl_class #(
 );
 
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
 
   // Bank ownership {owned, class[3:0]}, as the unit takes it
   localparam OWNER_BITS = OWNER_CLASS_BITS + 1;
@@ -465,7 +464,7 @@ module tb_acl_class #(
     // The model's package takes its size from WTN_REDUCED
     checks++;
     if (NUM_BANKS != wtn_tb_pkg::NUM_BANKS || V4_BITS != wtn_tb_pkg::V4_BITS ||
-        V6_BITS != wtn_tb_pkg::V6_BITS || ACL_ID_BITS != wtn_acl_pkg::ACL_ID_BITS) begin
+        V6_BITS != wtn_tb_pkg::V6_BITS || ACL_ID_BITS != wtn_tb_pkg::ACL_ID_BITS) begin
       fail("testbench and model sizes differ; build the reduced size with WTN_REDUCED");
     end else begin
       model = new();

@@ -17,7 +17,6 @@ module tb_acl_hash #(
 );
 
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
 
   typedef logic [ACL_MAT_BITS-1:0] word_t;
   typedef logic [SET_BITS-1:0] set_t;
@@ -288,7 +287,7 @@ module tb_acl_hash #(
     // The model's package takes its size from WTN_REDUCED
     checks++;
     if (NUM_BANKS != wtn_tb_pkg::NUM_BANKS || SET_BITS != wtn_tb_pkg::SET_BITS ||
-        V6_BITS != wtn_tb_pkg::V6_BITS || ACL_ID_BITS != wtn_acl_pkg::ACL_ID_BITS ||
+        V6_BITS != wtn_tb_pkg::V6_BITS || ACL_ID_BITS != wtn_tb_pkg::ACL_ID_BITS ||
         ACL_MAT_BITS != wtn_acl_pkg::ACL_MATERIAL_BITS) begin
       fail("testbench and model sizes differ; build the reduced size with WTN_REDUCED");
     end else begin

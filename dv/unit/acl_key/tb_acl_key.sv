@@ -20,7 +20,6 @@ module tb_acl_key #(
 );
 
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
 
   import wtn_tb_pkg::addr_t;
   import wtn_tb_pkg::addr_in;
@@ -825,8 +824,8 @@ module tb_acl_key #(
     sanity_checks++;
     if (NUM_BANKS != wtn_tb_pkg::NUM_BANKS || SET_BITS != wtn_tb_pkg::SET_BITS ||
         V4_BITS != wtn_tb_pkg::V4_BITS || V6_BITS != wtn_tb_pkg::V6_BITS ||
-        ACL_ID_BITS != wtn_acl_pkg::ACL_ID_BITS ||
-        RANGE_CHECKERS != wtn_acl_pkg::RANGE_CHECKERS ||
+        ACL_ID_BITS != wtn_tb_pkg::ACL_ID_BITS ||
+        RANGE_CHECKERS != wtn_tb_pkg::RANGE_CHECKERS ||
         ACL_MAT_BITS != wtn_acl_pkg::ACL_MATERIAL_BITS || ACC_BITS != $bits(
             class_word_t
         )) begin

@@ -19,14 +19,13 @@ module tb_wtn_acl_ovf #(
 
   // Shared constants come from the packages, which hold the sizes of
   // WTN_REDUCED; the parameters above must agree with them
-  `include "wtn_acl_defs.vh"
 
   localparam int DEPTH = ACL_OVF_DEPTH;
   localparam int LATENCY = 4;
   localparam int ADDRESSES = 6;
   localparam int PORTS = 6;
   localparam int NEAR_TABLE = (ACL_TABLES < 4) ? ACL_TABLES : 4;
-  localparam logic [ACL_MOP_BITS-1:0] MOP_CLEAR = 5'(MOP_OVF_CLEAR);
+  localparam logic [MOP_BITS-1:0] MOP_CLEAR = 5'(MOP_OVF_CLEAR);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,7 +33,7 @@ module tb_wtn_acl_ovf #(
 
   logic s3_valid;
   logic s3_search;
-  logic [ACL_MOP_BITS-1:0] s3_op;
+  logic [MOP_BITS-1:0] s3_op;
   logic s3_family;
   logic [LEN_BITS-1:0] s3_len;
   logic [ADDR_BITS-1:0] s3_addr;
@@ -112,7 +111,7 @@ module tb_wtn_acl_ovf #(
   typedef struct {
     bit valid;
     bit search;
-    bit [ACL_MOP_BITS-1:0] op;
+    bit [MOP_BITS-1:0] op;
     bit evalid;
     int idx;
     acl_rule_t rule;
@@ -125,7 +124,7 @@ module tb_wtn_acl_ovf #(
   typedef struct {
     logic valid;
     logic search;
-    logic [ACL_MOP_BITS-1:0] op;
+    logic [MOP_BITS-1:0] op;
     logic family;
     logic [LEN_BITS-1:0] len;
     logic [ADDR_BITS-1:0] addr;
@@ -421,7 +420,7 @@ module tb_wtn_acl_ovf #(
     function slot_t idle_slot();
       slot_t slot;
       slot = '{default: 0};
-      slot.op = ACL_MOP_BITS'($urandom);
+      slot.op = MOP_BITS'($urandom);
       return slot;
     endfunction
 
@@ -434,7 +433,7 @@ module tb_wtn_acl_ovf #(
       return slot;
     endfunction
 
-    function slot_t rule_slot(bit [ACL_MOP_BITS-1:0] op, acl_rule_t rule, bit evalid, int idx);
+    function slot_t rule_slot(bit [MOP_BITS-1:0] op, acl_rule_t rule, bit evalid, int idx);
       slot_t slot;
       slot = idle_slot();
       slot.valid = 1;
@@ -731,8 +730,8 @@ module tb_wtn_acl_ovf #(
         rule = random_rule();
         case ($urandom % 4)
           0: return rule_slot(MOP_ACL_FLUSH, rule, 1'b1, 0);
-          1: return rule_slot(ACL_MOP_BITS'(MOP_OVF_WRITE), rule, 1'b1, 0);
-          2: return rule_slot(ACL_MOP_BITS'(MOP_OVF_FLUSH), rule, 1'b1, 0);
+          1: return rule_slot(MOP_BITS'(MOP_OVF_WRITE), rule, 1'b1, 0);
+          2: return rule_slot(MOP_BITS'(MOP_OVF_FLUSH), rule, 1'b1, 0);
           default: begin
             slot = rule_slot(MOP_ACL_OVF_WRITE, rule, 1'b1, int'($urandom % DEPTH));
             slot.valid = 0;
@@ -988,9 +987,9 @@ module tb_wtn_acl_ovf #(
   initial begin
     if (NUM_BANKS != wtn_tb_pkg::NUM_BANKS || V4_BITS != wtn_tb_pkg::V4_BITS ||
         V6_BITS != wtn_tb_pkg::V6_BITS || NH_BITS != wtn_tb_pkg::NH_BITS ||
-        ACL_ID_BITS != wtn_acl_pkg::ACL_ID_BITS ||
-        RANGE_CHECKERS != wtn_acl_pkg::RANGE_CHECKERS ||
-        ACL_OVF_DEPTH != wtn_acl_pkg::ACL_OVF_DEPTH)
+        ACL_ID_BITS != wtn_tb_pkg::ACL_ID_BITS ||
+        RANGE_CHECKERS != wtn_tb_pkg::RANGE_CHECKERS ||
+        ACL_OVF_DEPTH != wtn_tb_pkg::ACL_OVF_DEPTH)
       $fatal(1, "TEST FAILED: testbench parameters differ from the model's (WTN_REDUCED)");
 
     fork

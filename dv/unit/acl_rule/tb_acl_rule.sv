@@ -16,7 +16,6 @@ module tb_acl_rule #(
     parameter SEARCHES       = 12
 );
   `include "wtn_defs.vh"
-  `include "wtn_acl_defs.vh"
 
   import wtn_tb_pkg::addr_t;
   import wtn_tb_pkg::prefix_mask;
@@ -1073,8 +1072,8 @@ module tb_acl_rule #(
   initial begin
     if (NUM_BANKS != wtn_tb_pkg::NUM_BANKS || WAYS != wtn_tb_pkg::WAYS ||
         V4_BITS != wtn_tb_pkg::V4_BITS || V6_BITS != wtn_tb_pkg::V6_BITS ||
-        NH_BITS != wtn_tb_pkg::NH_BITS || ACL_ID_BITS != wtn_acl_pkg::ACL_ID_BITS ||
-        RANGE_CHECKERS != wtn_acl_pkg::RANGE_CHECKERS) begin
+        NH_BITS != wtn_tb_pkg::NH_BITS || ACL_ID_BITS != wtn_tb_pkg::ACL_ID_BITS ||
+        RANGE_CHECKERS != wtn_tb_pkg::RANGE_CHECKERS) begin
       $display("TEST FAILED: the parameters are not the model's size");
       $fatal(1);
     end

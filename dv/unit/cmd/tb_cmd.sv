@@ -61,7 +61,10 @@ module tb_cmd;
       .VRF_BITS(VRF_BITS),
       .NH_BITS(NH_BITS),
       .OVF_DEPTH(OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -750,5 +753,8 @@ bind wtn_cmd wtn_cmd_chk #(
     .VRF_BITS(VRF_BITS),
     .NH_BITS(NH_BITS),
     .OVF_DEPTH(OVF_DEPTH),
-    .REPAIR_DEPTH(REPAIR_DEPTH)
+    .REPAIR_DEPTH(REPAIR_DEPTH),
+    .ACL_ID_BITS(ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
 ) u_cmd_chk (.*);

@@ -9,6 +9,9 @@ module tb_wtn_cmp #(
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
     parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32,
     parameter EPOCHS       = 24,
     parameter VECTORS      = 250
 );
@@ -59,7 +62,10 @@ module tb_wtn_cmp #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -109,6 +115,9 @@ module tb_wtn_cmp #(
           .NH_BITS     (NH_BITS),
           .OVF_DEPTH   (OVF_DEPTH),
           .REPAIR_DEPTH(REPAIR_DEPTH),
+          .ACL_ID_BITS(ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH(ACL_OVF_DEPTH),
           .DATA_BITS   (SLOT_DATA_BITS),
           .CHECK_BITS  (SLOT_CHECK_BITS)
       ) u_enc (
@@ -217,7 +226,7 @@ module tb_wtn_cmp #(
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_owned[b] = ($urandom % 8) != 0;
       bank_class[b] = $urandom % NUM_CLASSES;
-      bank_owner[b*BO_BITS+:BO_BITS] = {bank_owned[b] != 0, 3'(bank_class[b])};
+      bank_owner[b*BO_BITS+:BO_BITS] = {bank_owned[b] != 0, 1'b0, 3'(bank_class[b])};
     end
   endtask
 

@@ -92,7 +92,10 @@ module tb_csr;
       .VRF_BITS(VRF_BITS),
       .NH_BITS(NH_BITS),
       .OVF_DEPTH(OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -1725,5 +1728,8 @@ bind wtn_csr wtn_csr_chk #(
     .VRF_BITS(VRF_BITS),
     .NH_BITS(NH_BITS),
     .OVF_DEPTH(OVF_DEPTH),
-    .REPAIR_DEPTH(REPAIR_DEPTH)
+    .REPAIR_DEPTH(REPAIR_DEPTH),
+    .ACL_ID_BITS(ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
 ) u_csr_chk (.*);

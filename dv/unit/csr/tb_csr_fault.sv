@@ -42,6 +42,9 @@ module tb_csr_fault;
       .NH_BITS(NH_BITS),
       .OVF_DEPTH(OVF_DEPTH),
       .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH),
       .FBANK_BITS(FBANK_BITS)
   ) dut (
       .clk(clk),

@@ -8,7 +8,10 @@ module tb_ecc #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 );
   `include "wtn_defs.vh"
 
@@ -107,7 +110,10 @@ module tb_ecc #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -3109,11 +3115,17 @@ bind wtn_ecc wtn_ecc_chk #(
     .NH_BITS     (NH_BITS),
     .OVF_DEPTH   (OVF_DEPTH),
     .REPAIR_DEPTH(REPAIR_DEPTH),
+    .ACL_ID_BITS(ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH(ACL_OVF_DEPTH),
     .MQ_WIDTH    (MQ_BITS)
 ) u_ecc_chk (.*);
 
 bind wtn_ecc_queue wtn_ecc_queue_chk #(
     .REPAIR_DEPTH(REPAIR_DEPTH),
+    .ACL_ID_BITS(ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH(ACL_OVF_DEPTH),
     .KEY_BITS    (KEY_BITS)
 ) u_queue_chk (.*);
 

@@ -7,7 +7,7 @@ ecc_ARGS  := +scrub_rate=24
 TESTS += ecc_reduced
 ecc_reduced_TOP   := tb_ecc
 ecc_reduced_SRCS  := $(ecc_SRCS)
-ecc_reduced_FLAGS := -GNUM_BANKS=2 -GSET_BITS=3 -GWAYS=2 -GV4_BITS=8 -GV6_BITS=8 -GVRF_BITS=2 -GNH_BITS=4 -GOVF_DEPTH=4 -GREPAIR_DEPTH=2
+ecc_reduced_FLAGS := -GNUM_BANKS=2 -GSET_BITS=3 -GWAYS=2 -GV4_BITS=8 -GV6_BITS=8 -GVRF_BITS=2 -GNH_BITS=4 -GOVF_DEPTH=4 -GREPAIR_DEPTH=2 -GACL_ID_BITS=2 -GRANGE_CHECKERS=2 -GACL_OVF_DEPTH=4
 ecc_reduced_ARGS  := +scrub_rate=20
 
 # Stuck-slot cases on the same builds

@@ -12,6 +12,9 @@ module tb_engines;
   localparam NH_BITS = 4;
   localparam OVF_DEPTH = 4;
   localparam REPAIR_DEPTH = 2;
+  localparam ACL_ID_BITS = 2;
+  localparam RANGE_CHECKERS = 2;
+  localparam ACL_OVF_DEPTH = 4;
   localparam CHURN_COMMANDS = 400;
 `else
   localparam NUM_BANKS = 16;
@@ -23,6 +26,9 @@ module tb_engines;
   localparam NH_BITS = 20;
   localparam OVF_DEPTH = 128;
   localparam REPAIR_DEPTH = 4;
+  localparam ACL_ID_BITS = 8;
+  localparam RANGE_CHECKERS = 16;
+  localparam ACL_OVF_DEPTH = 32;
   localparam CHURN_COMMANDS = 150;
 `endif
 
@@ -60,7 +66,7 @@ module tb_engines;
       class_cfg[c*CC_BITS+:CC_BITS] = {cfg_en[c], cfg_p[c][7:0], cfg_max[c][7:0], cfg_min[c][7:0]};
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_owner[b*BO_BITS+:BO_BITS] = {own_en[b], own_class[b][2:0]};
+      bank_owner[b*BO_BITS+:BO_BITS] = {own_en[b], 1'b0, own_class[b][2:0]};
     end
   end
 
@@ -114,7 +120,10 @@ module tb_engines;
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_ins (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -148,7 +157,10 @@ module tb_engines;
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_del (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -2276,6 +2288,9 @@ module tb_engines;
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
       .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH),
       .AGENT       (AGENT_INS),
       .WALKS       (1)
   ) u_engine_chk (
@@ -2303,7 +2318,10 @@ module tb_engines;
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_flush_chk (.*);
 
   bind wtn_del wtn_engine_chk #(
@@ -2316,6 +2334,9 @@ module tb_engines;
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
       .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH),
       .AGENT       (AGENT_DEL),
       .WALKS       (0)
   ) u_engine_chk (

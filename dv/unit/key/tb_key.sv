@@ -10,6 +10,9 @@ module tb_key #(
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
     parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32,
     parameter SLOTS        = 20000,
     parameter ROUTES       = 3000,
     parameter HASH_INPUTS  = 200
@@ -47,7 +50,10 @@ module tb_key #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) u_key (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -83,6 +89,9 @@ module tb_key #(
         .NH_BITS     (NH_BITS),
         .OVF_DEPTH   (OVF_DEPTH),
         .REPAIR_DEPTH(REPAIR_DEPTH),
+        .ACL_ID_BITS(ACL_ID_BITS),
+        .RANGE_CHECKERS(RANGE_CHECKERS),
+        .ACL_OVF_DEPTH(ACL_OVF_DEPTH),
         .BANK        (bank)
     ) u_skew (
         .fold(skew_fold),
@@ -140,7 +149,7 @@ module tb_key #(
       class_cfg[number*CC_BITS+CC_P_LSB+:8] = 8'(classes[number].index_end);
     end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bank_owner[bank*BO_BITS+:BO_BITS] = {owned[bank], 3'(owner[bank])};
+      bank_owner[bank*BO_BITS+:BO_BITS] = {owned[bank], 1'b0, 3'(owner[bank])};
     end
   endtask
 

@@ -9,6 +9,9 @@ module tb_wtn_ovf #(
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
     parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32,
     parameter VECTORS      = 40000
 );
   `include "wtn_defs.vh"
@@ -55,7 +58,10 @@ module tb_wtn_ovf #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) dut (
       .clk         (clk),
       .rst_n       (rst_n),

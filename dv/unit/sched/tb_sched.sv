@@ -8,7 +8,10 @@ module tb_sched #(
     parameter VRF_BITS     = 10,
     parameter NH_BITS      = 20,
     parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4
+    parameter REPAIR_DEPTH = 4,
+    parameter ACL_ID_BITS = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH = 32
 );
   `include "wtn_defs.vh"
 
@@ -64,7 +67,10 @@ module tb_sched #(
       .VRF_BITS    (VRF_BITS),
       .NH_BITS     (NH_BITS),
       .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH)
+      .REPAIR_DEPTH(REPAIR_DEPTH),
+      .ACL_ID_BITS(ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -532,5 +538,8 @@ bind wtn_sched wtn_sched_chk #(
     .VRF_BITS    (VRF_BITS),
     .NH_BITS     (NH_BITS),
     .OVF_DEPTH   (OVF_DEPTH),
-    .REPAIR_DEPTH(REPAIR_DEPTH)
+    .REPAIR_DEPTH(REPAIR_DEPTH),
+    .ACL_ID_BITS(ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
 ) u_sched_chk (.*);
