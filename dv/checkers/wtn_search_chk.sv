@@ -85,7 +85,7 @@ module wtn_search_chk #(
   logic [NUM_BANKS*LEN_BITS-1:0] best_len;
   logic [NUM_BANKS*NH_BITS-1:0] best_nh;
 
-  logic [3:0] owner;
+  logic [4:0] owner;
   logic [24:0] cfg;
   logic [1:0] kind;
   logic [LEN_BITS-1:0] base_len;
@@ -110,11 +110,12 @@ module wtn_search_chk #(
     data = '0;
     slot_type = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      owner = bank_owner[bank*4+:4];
+      owner = bank_owner[bank*BO_BITS+:BO_BITS];
       cfg = class_cfg[owner[2:0]*25+:25];
       kind = !owner[2] ? KIND_V4 : (cfg[CC_MAX_LSB+:8] > 8'(V6_HALF)) ? KIND_V6L : KIND_V6S;
       base_len = (cfg[CC_MIN_LSB+:8] > cfg[CC_P_LSB+:8]) ? cfg[CC_MIN_LSB+:8] : cfg[CC_P_LSB+:8];
-      live = s6_read[bank] && owner[3] && cfg[CC_VALID_BIT] && owner[2] == s6_family;
+      live = s6_read[bank] && owner[BO_BITS-1] && !owner[BO_ACL_BIT] && cfg[CC_VALID_BIT] &&
+          owner[2] == s6_family;
       best_hit[bank] = 1'b0;
       best_len[bank*LEN_BITS+:LEN_BITS] = '0;
       best_nh[bank*NH_BITS+:NH_BITS] = '0;
