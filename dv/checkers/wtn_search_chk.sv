@@ -16,7 +16,7 @@ module wtn_search_chk #(
     input logic clk,
     input logic rst_n,
     input logic [8*25-1:0] class_cfg,
-    input logic [NUM_BANKS*4-1:0] bank_owner,
+    input logic [NUM_BANKS*5-1:0] bank_owner,
     input logic s6_valid,
     input logic s6_search,
     input logic s6_family,
