@@ -17,7 +17,7 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -I . wtn_secded_enc.v wtn_secded_dec.v wtn_popcount.v wtn_len_pick.v wtn_cmp_entry.v wtn_cmp_bank.v wtn_cmp.v wtn_first_set.v wtn_ovf_level.v wtn_ovf_entry.v wtn_ovf.v wtn_fifo.v wtn_arb.v arb_longest_ram.sv arb_longest_harness.sv --top arb_longest_harness
+read_slang -I . wtn_secded_enc.v wtn_secded_dec.v wtn_popcount.v wtn_len_pick.v wtn_cmp_entry.v wtn_cmp_bank.v wtn_acl_match.v wtn_acl_unpack.v wtn_cmp_acl.v wtn_cmp.v wtn_first_set.v wtn_ovf_level.v wtn_ovf_entry.v wtn_ovf.v wtn_fifo.v wtn_arb.v arb_longest_ram.sv arb_longest_harness.sv --top arb_longest_harness
 prep -flatten -top arb_longest_harness
 setundef -undriven -anyseq
 
@@ -29,6 +29,9 @@ rtl/wtn_popcount.v
 rtl/wtn_len_pick.v
 rtl/wtn_cmp_entry.v
 rtl/wtn_cmp_bank.v
+rtl/wtn_acl_match.v
+rtl/wtn_acl_unpack.v
+rtl/wtn_cmp_acl.v
 rtl/wtn_cmp.v
 rtl/wtn_first_set.v
 rtl/wtn_ovf_level.v

@@ -286,6 +286,15 @@ module arb_longest_harness #(
       .s7_rpt_sets  (),
       .s7_corr_count(),
       .s7_unc_count (),
+      .acl_class_cfg('0),
+      .s5_addr      ('0),
+      .s5_acl_key   ('0),
+      .s5_sport_hit ('0),
+      .s5_dport_hit ('0),
+      .s7_acl_bank_hit(),
+      .s7_acl_bank_prio(),
+      .s7_acl_bank_result(),
+      .s7_acl_error (),
       .s7_mrsp_rows (),
       .s7_mrsp_read ()
   );
@@ -485,7 +494,8 @@ module arb_longest_harness #(
           cfg[CC_MIN_LSB+:LEN_BITS] : cfg[CC_P_LSB+:LEN_BITS];
       search_tag = class_tag[owner[1:0]*TAG_BITS+:TAG_BITS];
       for (way = 0; way < WAYS; way = way + 1) begin
-        if (bank_read[bank] && slot_corrupt[bank*WAYS+way]) bank_error = 1'b1;
+        if (bank_read[bank] && !(owner[BO_BITS-1] && owner[BO_ACL_BIT]) && slot_corrupt[bank*WAYS+way])
+          bank_error = 1'b1;
         first = row_data[(bank*WAYS+way)*64+:64];
         second = row_data[(bank*WAYS+(way+1)%WAYS)*64+:64];
         entry_tag = '0;

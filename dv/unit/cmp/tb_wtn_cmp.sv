@@ -1,4 +1,5 @@
-// Random rows against a model of the slot match and exact rules
+// Random rows against models of the route slot match, the rule compare and
+// the exact and identity rules
 module tb_wtn_cmp #(
     parameter NUM_BANKS    = 16,
     parameter SET_BITS     = 12,
@@ -17,6 +18,10 @@ module tb_wtn_cmp #(
 );
   `include "wtn_defs.vh"
 
+  import wtn_tb_pkg::addr_t;
+  import wtn_tb_pkg::prefix_mask;
+  import wtn_acl_pkg::*;
+
   localparam SLOTS = NUM_BANKS * WAYS;
   localparam WATCHDOG = EPOCHS * (VECTORS + 20) + 1000;
 
@@ -26,6 +31,7 @@ module tb_wtn_cmp #(
 
   // DUT ports
   logic [NUM_CLASSES*CC_BITS-1:0] class_cfg;
+  logic [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
   logic [NUM_BANKS*BO_BITS-1:0] bank_owner;
   logic s5_valid;
   logic s5_search;
@@ -39,10 +45,18 @@ module tb_wtn_cmp #(
   logic [NUM_BANKS*ROW_BITS-1:0] s5_rows;
   logic [NUM_BANKS-1:0] s5_read;
   logic [NUM_BANKS*SET_BITS-1:0] s5_sets;
+  logic [ADDR_BITS-1:0] s5_addr;
+  logic [ACL_KEY_BITS-1:0] s5_acl_key;
+  logic [RANGE_CHECKERS-1:0] s5_sport_hit;
+  logic [RANGE_CHECKERS-1:0] s5_dport_hit;
   wire [NUM_BANKS-1:0] s7_bank_hit;
   wire [NUM_BANKS*LEN_BITS-1:0] s7_bank_len;
   wire [NUM_BANKS*NH_BITS-1:0] s7_bank_nh;
   wire s7_error;
+  wire [NUM_BANKS-1:0] s7_acl_bank_hit;
+  wire [NUM_BANKS*PRIORITY_BITS-1:0] s7_acl_bank_prio;
+  wire [NUM_BANKS*NH_BITS-1:0] s7_acl_bank_result;
+  wire s7_acl_error;
   wire [NUM_BANKS-1:0] s7_rpt_valid;
   wire [SLOTS-1:0] s7_rpt_corr;
   wire [SLOTS-1:0] s7_rpt_unc;
@@ -70,6 +84,7 @@ module tb_wtn_cmp #(
       .clk          (clk),
       .rst_n        (rst_n),
       .class_cfg    (class_cfg),
+      .acl_class_cfg(acl_class_cfg),
       .bank_owner   (bank_owner),
       .s5_valid     (s5_valid),
       .s5_search    (s5_search),
@@ -83,10 +98,18 @@ module tb_wtn_cmp #(
       .s5_rows      (s5_rows),
       .s5_read      (s5_read),
       .s5_sets      (s5_sets),
+      .s5_addr      (s5_addr),
+      .s5_acl_key   (s5_acl_key),
+      .s5_sport_hit (s5_sport_hit),
+      .s5_dport_hit (s5_dport_hit),
       .s7_bank_hit  (s7_bank_hit),
       .s7_bank_len  (s7_bank_len),
       .s7_bank_nh   (s7_bank_nh),
       .s7_error     (s7_error),
+      .s7_acl_bank_hit(s7_acl_bank_hit),
+      .s7_acl_bank_prio(s7_acl_bank_prio),
+      .s7_acl_bank_result(s7_acl_bank_result),
+      .s7_acl_error (s7_acl_error),
       .s7_rpt_valid (s7_rpt_valid),
       .s7_rpt_corr  (s7_rpt_corr),
       .s7_rpt_unc   (s7_rpt_unc),
@@ -135,6 +158,10 @@ module tb_wtn_cmp #(
     logic [LEN_BITS-1:0] len[NUM_BANKS];
     logic [NH_BITS-1:0] nh[NUM_BANKS];
     logic error;
+    logic acl_error;
+    logic [NUM_BANKS-1:0] acl_hit;
+    logic [PRIORITY_BITS-1:0] acl_prio[NUM_BANKS];
+    logic [NH_BITS-1:0] acl_result[NUM_BANKS];
     logic [NUM_BANKS-1:0] rpt_valid;
     logic [SLOTS-1:0] corr;
     logic [SLOTS-1:0] unc;
@@ -157,6 +184,11 @@ module tb_wtn_cmp #(
   int hidden_hits = 0;
   int syndrome_checks = 0;
   int cycles = 0;
+  int route_off_matches = 0;
+  int identity_flags = 0;
+  int acl_hits = 0;
+  int route_error_only = 0;
+  int acl_error_only = 0;
 
   // Class configuration in the model
   int cls_enabled[NUM_CLASSES];
@@ -165,6 +197,550 @@ module tb_wtn_cmp #(
   int cls_p[NUM_CLASSES];
   int bank_owned[NUM_BANKS];
   int bank_class[NUM_BANKS];
+
+  // ACL side of the configuration
+  int acl_enabled[NUM_ACL_CLASSES];
+  int acl_family[NUM_ACL_CLASSES];
+  int bank_acl_flag[NUM_BANKS];
+  int bank_acl[NUM_BANKS];
+  int bank_acl_family[NUM_BANKS];
+  int bank_variant[NUM_BANKS];
+
+  // Row variants of an ACL bank, one per row and slot
+  localparam int ROW_PLAIN = 0;
+  localparam int ROW_LEN_PAST = 1;
+  localparam int ROW_SIDE_OUT = 2;
+  localparam int ROW_BEYOND = 3;
+  localparam int ROW_ANY_VALUE = 4;
+  localparam int ROW_PREFIX_MISS = 5;
+  localparam int ROW_TABLE = 6;
+  localparam int ROW_FAMILY = 7;
+  localparam int ROW_PORT_MISS = 8;
+  localparam int ROW_UNLISTED = 9;
+  localparam int ROW_CHECKER_PAST = 10;
+  localparam int ROW_MIXED_TYPES = 11;
+  localparam int ROW_INVALID_WAY = 12;
+  localparam int ROW_BAD_TYPE = 13;
+  localparam int ROW_FREE = 14;
+  localparam int ROW_JUNK = 15;
+  localparam int ROW_ROUTE = 16;
+  localparam int KEY_EQUAL = 17;
+  localparam int KEY_TAIL = 18;
+  localparam int KEY_NEAR = 19;
+  localparam int KEY_NO_SHAPE = 20;
+  localparam int VARIANTS = 21;
+
+  // Stimulus and expected values of the rule compare. The model calls sit
+  // in class methods, which Verilator keeps as functions instead of
+  // inlining them into the test process.
+  class acl_bench;
+    acl_search_t search;
+    acl_key_t key;
+    checker_pool_t pools[2];
+    bit [RANGE_CHECKERS-1:0] sport_hit;
+    bit [RANGE_CHECKERS-1:0] dport_hit;
+
+    int hits[VARIANTS];
+    int misses[VARIANTS];
+    int corr_hits[WAYS];
+    int unc_ignored[WAYS];
+    int family_gated;
+    string names[VARIANTS] = '{
+        "plain",
+        "length past stored width",
+        "side left out",
+        "bits beyond length",
+        "value of kind any",
+        "prefix bit differs",
+        "table differs",
+        "other family",
+        "port or protocol differs",
+        "unlisted kind",
+        "checker past the pool",
+        "mixed types",
+        "way invalid",
+        "no rule type",
+        "free",
+        "random",
+        "route entries",
+        "identity equal",
+        "identity equal, tail bits set",
+        "identity nearly equal",
+        "key with no shape"
+    };
+
+    function int pick(int n);
+      if (n <= 1) return 0;
+      return int'($urandom % n);
+    endfunction
+
+    function addr_t any_addr();
+      return addr_t'({$urandom, $urandom, $urandom, $urandom});
+    endfunction
+
+    function addr_t addr_bit(int position);
+      return addr_t'(1) << (ADDR_BITS - 1 - position);
+    endfunction
+
+    // Prefix bits each side of a shape stores
+    function int stored_width(int shape, bit source);
+      case (shape)
+        TYPE_ACL_V4: return V4_BITS;
+        TYPE_ACL_V6_SHORT: return V6_HALF;
+        TYPE_ACL_V6_DST: return source ? 0 : V6_BITS;
+        TYPE_ACL_V6_SRC: return source ? V6_BITS : 0;
+        default: return 0;
+      endcase
+    endfunction
+
+    function bit [15:0] search_port(int pool);
+      return (pool == POOL_SPORT) ? search.sport : search.dport;
+    endfunction
+
+    // A checker of a pool that holds the search's port (want 1) or not
+    function bit find_checker(int pool, bit want, output int number);
+      int start = pick(RANGE_CHECKERS);
+      for (int n = 0; n < RANGE_CHECKERS; n++) begin
+        number = (start + n) % RANGE_CHECKERS;
+        if (checker_hit(pools[pool][number], search_port(pool)) == want) return 1;
+      end
+      return 0;
+    endfunction
+
+    function void draw_search(bit family);
+      search.family = family;
+      search.table_id = ACL_ID_BITS'($urandom);
+      search.dst = any_addr();
+      search.src = any_addr();
+      search.proto = 8'($urandom);
+      search.sport = (pick(4) == 0) ? 16'(pick(4)) : 16'($urandom);
+      search.dport = (pick(4) == 0) ? 16'hFFFF - 16'(pick(4)) : 16'($urandom);
+      search.l4_valid = pick(8) != 0;
+      for (int pool = 0; pool < 2; pool++) begin
+        for (int n = 0; n < RANGE_CHECKERS; n++) begin
+          int port = int'(search_port(pool));
+          int low = port - pick(3);
+          int high = port + pick(3);
+          bit [15:0] lo = 16'($urandom);
+          bit [15:0] hi = 16'($urandom);
+          case (pick(6))
+            0, 1, 2: begin
+              lo = 16'((low < 0) ? 0 : low);
+              hi = 16'((high > 65535) ? 65535 : high);
+            end
+            3: begin
+              lo = 16'hFFFF;
+              hi = 16'h0000;
+            end
+            4: begin
+              lo = 16'((port + 1) & 16'hFFFF);
+              hi = 16'(port);
+            end
+            default: ;
+          endcase
+          pools[pool][n] = {hi, lo};
+        end
+      end
+      for (int n = 0; n < RANGE_CHECKERS; n++) begin
+        sport_hit[n] = checker_hit(pools[POOL_SPORT][n], search.sport);
+        dport_hit[n] = checker_hit(pools[POOL_DPORT][n], search.dport);
+      end
+    endfunction
+
+    // A port spec that the search's port meets
+    function void matching_port(int pool, output bit [1:0] kind, output bit [15:0] value);
+      int number;
+      kind = SPEC_ANY;
+      value = '0;
+      case (pick(3))
+        1: begin
+          kind  = SPEC_EXACT;
+          value = search_port(pool);
+        end
+        2: begin
+          if (find_checker(pool, 1, number)) begin
+            kind  = SPEC_RANGE;
+            value = 16'(number);
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // A normalized rule that the search meets, apart from l4_valid
+    function acl_stored_t base_rule(bit family);
+      acl_stored_t stored = '0;
+      int dst_width;
+      int src_width;
+      stored.shape = (family == FAMILY_V4) ? TYPE_ACL_V4 : 3'(TYPE_ACL_V6_SHORT + pick(3));
+      dst_width = stored_width(stored.shape, 0);
+      src_width = stored_width(stored.shape, 1);
+      stored.table_field = ACL_TABLE_FIELD'(search.table_id);
+      stored.dst_len = 8'(pick(dst_width + 1));
+      stored.src_len = 8'(pick(src_width + 1));
+      stored.dst = search.dst & prefix_mask(int'(stored.dst_len));
+      stored.src = search.src & prefix_mask(int'(stored.src_len));
+      if (pick(2) != 0) begin
+        stored.proto_kind = SPEC_EXACT;
+        stored.proto = search.proto;
+      end
+      matching_port(POOL_SPORT, stored.sport_kind, stored.sport);
+      matching_port(POOL_DPORT, stored.dport_kind, stored.dport);
+      stored.acl_priority = PRIORITY_BITS'($urandom);
+      stored.acl_result = NH_BITS'($urandom);
+      return stored;
+    endfunction
+
+    function acl_row_t search_row(output int variant);
+      acl_stored_t stored;
+      acl_row_t row;
+      int roll = pick(24);
+      bit source = pick(2);
+      int width;
+      int number;
+      int way = pick(WAYS);
+      variant = (roll >= 1 && roll <= 15) ? roll : (roll == 16) ? ROW_MIXED_TYPES + pick(5) :
+          ROW_PLAIN;
+      stored = base_rule((variant == ROW_FAMILY) ? !search.family : search.family);
+
+      // Shapes with one side left out have only one side to work on
+      if (stored.shape == TYPE_ACL_V6_DST) source = 0;
+      if (stored.shape == TYPE_ACL_V6_SRC) source = 1;
+      width = stored_width(stored.shape, source);
+
+      case (variant)
+        ROW_LEN_PAST: begin
+          if (source) stored.src_len = 8'(width + 1 + pick(255 - width));
+          else stored.dst_len = 8'(width + 1 + pick(255 - width));
+          if (source) stored.src = search.src & prefix_mask(width);
+          else stored.dst = search.dst & prefix_mask(width);
+        end
+        ROW_SIDE_OUT: begin
+          if (search.family == FAMILY_V4) variant = ROW_PLAIN;
+          else begin
+            stored.shape = TYPE_ACL_V6_DST + 3'(pick(2));
+            if (stored.shape == TYPE_ACL_V6_DST) begin
+              stored.dst_len = 8'(pick(V6_BITS + 1));
+              stored.dst = search.dst & prefix_mask(int'(stored.dst_len));
+              stored.src_len = 8'(1 + pick(255));
+              stored.src = ~search.src;
+            end else begin
+              stored.src_len = 8'(pick(V6_BITS + 1));
+              stored.src = search.src & prefix_mask(int'(stored.src_len));
+              stored.dst_len = 8'(1 + pick(255));
+              stored.dst = ~search.dst;
+            end
+          end
+        end
+        ROW_BEYOND: begin
+          int length = pick(width);
+          addr_t beyond = any_addr() & ~prefix_mask(length) & prefix_mask(width);
+          if (source) begin
+            stored.src_len = 8'(length);
+            stored.src = (search.src & prefix_mask(length)) | beyond;
+          end else begin
+            stored.dst_len = 8'(length);
+            stored.dst = (search.dst & prefix_mask(length)) | beyond;
+          end
+        end
+        ROW_ANY_VALUE: begin
+          case (pick(3))
+            0: begin
+              stored.proto_kind = SPEC_ANY;
+              stored.proto = 8'(1 + pick(255));
+            end
+            1: begin
+              stored.sport_kind = SPEC_ANY;
+              stored.sport = 16'(1 + pick(65535));
+            end
+            default: begin
+              stored.dport_kind = SPEC_ANY;
+              stored.dport = 16'(1 + pick(65535));
+            end
+          endcase
+        end
+        ROW_PREFIX_MISS: begin
+          int length = 1 + pick(width);
+          if (source) begin
+            stored.src_len = 8'(length);
+            stored.src = (search.src & prefix_mask(length)) ^ addr_bit(pick(length));
+          end else begin
+            stored.dst_len = 8'(length);
+            stored.dst = (search.dst & prefix_mask(length)) ^ addr_bit(pick(length));
+          end
+        end
+        ROW_TABLE: stored.table_field ^= ACL_TABLE_FIELD'(1) << pick(ACL_TABLE_FIELD);
+        ROW_PORT_MISS: begin
+          case (pick(3))
+            0: begin
+              stored.proto_kind = SPEC_EXACT;
+              stored.proto = search.proto ^ (8'd1 << pick(8));
+            end
+            default: begin
+              int pool = pick(2);
+              bit [1:0] kind = SPEC_EXACT;
+              bit [15:0] value = search_port(pool) ^ (16'd1 << pick(16));
+              if (pick(2) != 0 && find_checker(pool, 0, number)) begin
+                kind  = SPEC_RANGE;
+                value = 16'(number);
+              end
+              if (pool == POOL_SPORT) begin
+                stored.sport_kind = kind;
+                stored.sport = value;
+              end else begin
+                stored.dport_kind = kind;
+                stored.dport = value;
+              end
+            end
+          endcase
+        end
+        ROW_UNLISTED: begin
+          case (pick(3))
+            0: begin
+              stored.proto_kind = 2'd2 + 2'(pick(2));
+              stored.proto = search.proto;
+            end
+            1: begin
+              stored.sport_kind = 2'd3;
+              stored.sport = search.sport;
+            end
+            default: begin
+              stored.dport_kind = 2'd3;
+              stored.dport = search.dport;
+            end
+          endcase
+        end
+        ROW_CHECKER_PAST: begin
+          // Past the pool, but its low bits name a checker that holds the port
+          int pool = pick(2);
+          bit [15:0] value = 16'hFFFF;
+          if (pick(4) != 0 && find_checker(pool, 1, number))
+            value = 16'(number + RANGE_CHECKERS * (1 + pick(3)));
+          if (pool == POOL_SPORT) begin
+            stored.sport_kind = SPEC_RANGE;
+            stored.sport = value;
+          end else begin
+            stored.dport_kind = SPEC_RANGE;
+            stored.dport = value;
+          end
+        end
+        default: ;
+      endcase
+
+      row = acl_stored_row(stored);
+
+      case (variant)
+        ROW_MIXED_TYPES: begin
+          bit [2:0] other = 3'($urandom);
+          if (other == stored.shape) other = other + 3'(1 + pick(7));
+          if (WAYS == 1) variant = ROW_INVALID_WAY;
+          row[way][SLOT_TYPE_MSB:SLOT_TYPE_LSB] = other;
+        end
+        ROW_INVALID_WAY: row[way][SLOT_VALID_BIT] = 1'b0;
+        ROW_BAD_TYPE: begin
+          bit [2:0] none = (pick(2) != 0) ? TYPE_EMPTY : 3'(TYPE_ACL_V6_SRC + 1 + pick(3));
+          for (int w = 0; w < WAYS; w++) row[w][SLOT_TYPE_MSB:SLOT_TYPE_LSB] = none;
+        end
+        ROW_FREE: for (int w = 0; w < WAYS; w++) row[w] = '0;
+        ROW_JUNK: for (int w = 0; w < WAYS; w++) row[w] = {$urandom, $urandom};
+        default: ;
+      endcase
+      if (WAYS == 1 && variant == ROW_INVALID_WAY) row[0][SLOT_VALID_BIT] = 1'b0;
+      return row;
+    endfunction
+
+    // ACL_KEY slots: a normalized rule
+    function void draw_key();
+      key = '0;
+      key.family = pick(2);
+      key.table_id = ACL_ID_BITS'($urandom);
+      if (key.family == FAMILY_V4) begin
+        key.dst_len = 8'(pick(V4_BITS + 1));
+        key.src_len = 8'(pick(V4_BITS + 1));
+      end else begin
+        case (pick(8))
+          4, 5: key.dst_len = 8'(pick(V6_BITS + 1));
+          6: key.src_len = 8'(pick(V6_BITS + 1));
+          7: begin
+            key.dst_len = 8'(V6_HALF + 1 + pick(V6_BITS - V6_HALF));
+            key.src_len = 8'(1 + pick(V6_BITS));
+            if (pick(2) != 0) {key.dst_len, key.src_len} = {key.src_len, key.dst_len};
+          end
+          default: begin
+            key.dst_len = 8'(pick(V6_HALF + 1));
+            key.src_len = 8'(pick(V6_HALF + 1));
+          end
+        endcase
+      end
+      key.dst = any_addr();
+      key.src = any_addr();
+      key.proto_exact = pick(2);
+      key.proto = 8'($urandom);
+      key.sport_kind = 2'(pick(3));
+      key.dport_kind = 2'(pick(3));
+      key.sport = (key.sport_kind == SPEC_RANGE) ? 16'(pick(RANGE_CHECKERS)) : 16'($urandom);
+      key.dport = (key.dport_kind == SPEC_RANGE) ? 16'(pick(RANGE_CHECKERS)) : 16'($urandom);
+      key = acl_norm(key);
+    endfunction
+
+    function acl_row_t key_row(output int variant);
+      acl_rule_t rule = acl_rule(key, int'($urandom), int'($urandom));
+      acl_stored_t stored = acl_stored(rule);
+      acl_payload_t payload;
+      acl_row_t row;
+      int roll = pick(12);
+      variant = (roll < 4) ? KEY_EQUAL : (roll < 5) ? KEY_TAIL : (roll < 10) ? KEY_NEAR : -1;
+      if (acl_shape(key) == 0 && variant != -1) begin
+        variant = KEY_NO_SHAPE;
+        stored.shape = 3'(TYPE_ACL_V6_SHORT + pick(3));
+      end
+      if (variant == KEY_NEAR) begin
+        bit changed = 0;
+        while (!changed) begin
+          int dst_width = stored_width(stored.shape, 0);
+          int src_width = stored_width(stored.shape, 1);
+          changed = 1;
+          case (pick(13))
+            0: stored.table_field ^= ACL_TABLE_FIELD'(1) << pick(ACL_TABLE_FIELD);
+            1: stored.dst_len ^= 8'd1 << pick(8);
+            2: stored.src_len ^= 8'd1 << pick(8);
+            3: stored.proto ^= 8'd1 << pick(8);
+            4: stored.proto_kind ^= 2'(1 + pick(3));
+            5: stored.dport_kind ^= 2'(1 + pick(3));
+            6: stored.sport_kind ^= 2'(1 + pick(3));
+            7: stored.dport ^= 16'd1 << pick(16);
+            8: stored.sport ^= 16'd1 << pick(16);
+            9: if (dst_width > 0) stored.dst ^= addr_bit(pick(dst_width)); else changed = 0;
+            10: if (src_width > 0) stored.src ^= addr_bit(pick(src_width)); else changed = 0;
+            11: stored.shape = 3'(TYPE_ACL_V4 + (int'(stored.shape) + pick(3)) % 4);
+            default: begin
+              // Priority and result are data, so this one stays equal
+              stored.acl_priority ^= PRIORITY_BITS'(1) << pick(PRIORITY_BITS);
+              stored.acl_result ^= NH_BITS'(1) << pick(NH_BITS);
+            end
+          endcase
+        end
+      end
+      if (variant == -1) begin
+        draw_search(key.family);
+        row = search_row(variant);
+        variant = -1;
+        return row;
+      end
+      payload = acl_stored_payload(stored);
+      if (variant == KEY_TAIL) begin
+        int used = (stored.shape == TYPE_ACL_V4) ? ACL_V4_USED_BITS :
+            (stored.shape == TYPE_ACL_V6_SHORT) ? ACL_V6S_USED_BITS : ACL_V6L_USED_BITS;
+        for (int position = 0; position < ACL_RULE_BITS - used; position++)
+          payload[position] = $urandom;
+      end
+      for (int w = 0; w < WAYS; w++)
+        row[w] = {1'b1, stored.shape, payload[ACL_RULE_BITS-1-w*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS]};
+      return row;
+    endfunction
+
+    // The slot's ACL key as wtn_slot_pipe carries it
+    function bit [ACL_KEY_BITS-1:0] search_key();
+      return {
+        search.table_id,
+        search.src,
+        8'd0,
+        search.proto,
+        2'd0,
+        2'd0,
+        2'd0,
+        search.dport,
+        search.sport,
+        search.l4_valid
+      };
+    endfunction
+
+    function bit [ACL_KEY_BITS-1:0] rule_key();
+      return {
+        key.table_id,
+        key.src,
+        key.src_len,
+        key.proto,
+        key.proto_exact ? SPEC_EXACT : SPEC_ANY,
+        key.dport_kind,
+        key.sport_kind,
+        key.dport,
+        key.sport,
+        1'b0
+      };
+    endfunction
+
+    // A stored rule has the key's identity when it equals what ACL_INSERT
+    // stores for the key in everything but priority and result
+    function bit identity(acl_stored_t stored);
+      acl_stored_t want;
+      if (acl_shape(key) == 0) return 0;
+      want = acl_stored(acl_rule(key, 0, 0));
+      want.acl_priority = stored.acl_priority;
+      want.acl_result = stored.acl_result;
+      return stored == want;
+    endfunction
+
+    // Expected rule compare of one bank
+    function void expect_bank(acl_row_t row, bit [WAYS-1:0] corrected, bit [WAYS-1:0] poisoned,
+                              bit live, bit class_family, bit is_search, bit is_key,
+                              int variant, output bit hit,
+                              output bit [PRIORITY_BITS-1:0] acl_priority,
+                              output bit [NH_BITS-1:0] acl_result, output bit exact);
+      acl_stored_t stored;
+      bit rule = acl_row_state(row, stored) == ROW_RULE;
+      bit match = rule && acl_stored_match(stored, search, pools[POOL_SPORT], pools[POOL_DPORT]);
+      hit = is_search && live && match && class_family == search.family && poisoned == '0;
+      acl_priority = hit ? stored.acl_priority : '0;
+      acl_result = hit ? stored.acl_result : '0;
+      exact = is_key && live && rule && poisoned == '0 && identity(stored);
+
+      if (is_search && live && match && class_family != search.family) family_gated++;
+      if (is_search && live && match && class_family == search.family) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (poisoned[w]) unc_ignored[w]++;
+          else if (corrected[w] && poisoned == '0) corr_hits[w]++;
+        end
+      end
+      if (variant >= 0 && live && poisoned == '0) begin
+        if (is_search && class_family == search.family) begin
+          if (hit) hits[variant]++;
+          else misses[variant]++;
+        end
+        if (is_key) begin
+          if (exact) hits[variant]++;
+          else misses[variant]++;
+        end
+      end
+    endfunction
+
+    function void report();
+      for (int v = 0; v < VARIANTS; v++)
+        $display("  %-32s matched %6d, missed %6d", names[v], hits[v], misses[v]);
+      for (int w = 0; w < WAYS; w++)
+        $display("  way %0d: hits with a corrected error %0d, rules ignored on poison %0d", w,
+                 corr_hits[w], unc_ignored[w]);
+      $display("  matching rules in banks of the other family %0d", family_gated);
+    endfunction
+
+    // Each variant must have been seen with the outcome that makes it a test
+    function int shortfalls(int least);
+      int count = 0;
+      int must_hit[7] = '{ROW_PLAIN, ROW_LEN_PAST, ROW_SIDE_OUT, ROW_BEYOND, ROW_ANY_VALUE,
+                          KEY_EQUAL, KEY_TAIL};
+      int must_miss[12] = '{ROW_PREFIX_MISS, ROW_TABLE, ROW_FAMILY, ROW_PORT_MISS, ROW_UNLISTED,
+                            ROW_CHECKER_PAST, ROW_MIXED_TYPES, ROW_INVALID_WAY, ROW_BAD_TYPE,
+                            ROW_FREE, KEY_NEAR, KEY_NO_SHAPE};
+      foreach (must_hit[i]) if (hits[must_hit[i]] < least) count++;
+      foreach (must_miss[i]) if (misses[must_miss[i]] < least) count++;
+      if (hits[KEY_NEAR] < least) count++;
+      for (int w = 0; w < WAYS; w++) if (corr_hits[w] < least || unc_ignored[w] < least) count++;
+      if (family_gated < least) count++;
+      return count;
+    endfunction
+  endclass
+
+  acl_bench bench = new();
 
   function automatic int kind_of_class(int cls);
     if (cls < 4) return KIND_V4;
@@ -223,10 +799,28 @@ module tb_wtn_cmp #(
         cls_enabled[c] != 0, 8'(cls_p[c]), 8'(cls_max[c]), 8'(cls_min[c])
       };
     end
+    for (int c = 0; c < NUM_ACL_CLASSES; c++) begin
+      acl_enabled[c] = ($urandom % 4) != 0;
+      acl_family[c] = $urandom % 2;
+      // Ranges and flags are random, because the compare never looks at them
+      acl_class_cfg[c*ACC_BITS+:ACC_BITS] = ACC_BITS'({$urandom, $urandom});
+      acl_class_cfg[c*ACC_BITS+ACC_ENABLED_BIT] = acl_enabled[c] != 0;
+      acl_class_cfg[c*ACC_BITS+ACC_FAMILY_BIT] = acl_family[c] != 0;
+    end
     for (int b = 0; b < NUM_BANKS; b++) begin
+      int acl_class = $urandom % NUM_ACL_CLASSES;
+      bit acl_owner = ($urandom % 3) == 0;
       bank_owned[b] = ($urandom % 8) != 0;
       bank_class[b] = $urandom % NUM_CLASSES;
-      bank_owner[b*BO_BITS+:BO_BITS] = {bank_owned[b] != 0, 1'b0, 3'(bank_class[b])};
+      // A bank of ACL class c decodes as route class c if the flag is lost
+      if (acl_owner) bank_class[b] = acl_class;
+      bank_acl_flag[b] = acl_owner && bank_owned[b];
+      bank_acl[b] = bank_acl_flag[b] && acl_enabled[acl_class];
+      bank_acl_family[b] = acl_family[acl_class];
+      bank_owner[b*BO_BITS+:BO_BITS] = {
+        bank_owned[b] != 0,
+        acl_owner ? 4'(ACL_OWNER_BASE + acl_class) : 4'(bank_class[b])
+      };
     end
   endtask
 
@@ -286,7 +880,12 @@ module tb_wtn_cmp #(
     exp.search = $urandom % 2;
     s5_valid = exp.valid;
     s5_search = exp.search;
-    s5_op = exp.search ? 4'($urandom) : ((($urandom % 4) != 0) ? MOP_READ_KEY : MOP_READ_SETS);
+    case ($urandom % 4)
+      0, 1: s5_op = MOP_READ_KEY;
+      2: s5_op = MOP_ACL_KEY;
+      default: s5_op = MOP_READ_SETS;
+    endcase
+    if (exp.search) s5_op = MOP_BITS'($urandom);
     s5_family = $urandom % 2;
     s5_vrf = VRF_BITS'(search_vrf);
     s5_len = LEN_BITS'(near_len);
@@ -309,6 +908,30 @@ module tb_wtn_cmp #(
           fill_entry(b, w, kind, search_vrf, tag_slots[bank_class[b]%4], near_len);
       end
     end
+    // ACL key and rows; some rows of ACL banks keep their route entries
+    bench.draw_search(s5_family);
+    s5_addr = bench.search.dst;
+    s5_acl_key = bench.search_key();
+    s5_sport_hit = bench.sport_hit;
+    s5_dport_hit = bench.dport_hit;
+    if (!exp.search && s5_op == MOP_ACL_KEY) begin
+      bench.draw_key();
+      s5_family = bench.key.family;
+      s5_len = bench.key.dst_len;
+      s5_addr = bench.key.dst;
+      s5_acl_key = bench.rule_key();
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      acl_row_t row;
+      bank_variant[b] = -1;
+      if (bank_acl_flag[b] && ($urandom % 5) == 0) bank_variant[b] = ROW_ROUTE;
+      else if (bank_acl_flag[b]) begin
+        if (!exp.search && s5_op == MOP_ACL_KEY) row = bench.key_row(bank_variant[b]);
+        else row = bench.search_row(bank_variant[b]);
+        for (int w = 0; w < WAYS; w++) clean[b*WAYS+w] = row[w];
+      end
+    end
+
     // Single and double flips
     for (int s = 0; s < SLOTS; s++) begin
       int pick = $urandom % 20;
@@ -326,6 +949,7 @@ module tb_wtn_cmp #(
       exp.err[s]   = (flips[s] == 2) ? ERR_UNC : (flips[s] == 1) ? ERR_CORR : ERR_NONE;
     end
     exp.error = 1'b0;
+    exp.acl_error = 1'b0;
     exp.corr_count = 0;
     exp.unc_count = 0;
     exp.read = exp.valid ? s5_read : '0;
@@ -340,6 +964,7 @@ module tb_wtn_cmp #(
       logic [TAG_BITS-1:0] search_tag = s5_class_tag[(cls%4)*TAG_BITS+:TAG_BITS];
       bit live = exp.valid && s5_read[b] && bank_owned[b] && cls_enabled[cls] &&
           ((cls >= 4) == s5_family);
+      bit route_off = bank_acl_flag[b] != 0;
       exp.hit[b] = 1'b0;
       exp.len[b] = '0;
       exp.nh[b] = '0;
@@ -350,7 +975,8 @@ module tb_wtn_cmp #(
         exp.corr[s] = was_read && flips[s] == 1;
         exp.unc[s]  = was_read && flips[s] == 2;
         if (exp.corr[s] || exp.unc[s]) begin
-          exp.error = 1'b1;
+          if (route_off) exp.acl_error = 1'b1;
+          else exp.error = 1'b1;
           exp.rpt_valid[b] = 1'b1;
         end
         exp.corr_count += int'(exp.corr[s]);
@@ -388,6 +1014,11 @@ module tb_wtn_cmp #(
           if (!same) full_equal = 0;
           if (!same && (i + SET_BITS < len || i + SET_BITS < base)) prefix_equal = 0;
         end
+        // Entries in an ACL bank would match here; the bank must show none
+        if (route_off) begin
+          if (ok && vrf == int'(s5_vrf) && prefix_equal && exp.search) route_off_matches++;
+          continue;
+        end
         if (ok && vrf == int'(s5_vrf) && !exp.search && s5_op == MOP_READ_KEY &&
             len == int'(s5_len) && full_equal) begin
           exp.exact[b*WAYS+w] = 1'b1;
@@ -403,6 +1034,32 @@ module tb_wtn_cmp #(
         end
       end
     end
+
+    // Rule compare
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      acl_row_t row;
+      bit [WAYS-1:0] corrected;
+      bit [WAYS-1:0] poisoned;
+      bit hit;
+      bit exact;
+      bit [PRIORITY_BITS-1:0] acl_priority;
+      bit [NH_BITS-1:0] acl_result;
+      for (int w = 0; w < WAYS; w++) begin
+        row[w] = clean[b*WAYS+w];
+        corrected[w] = flips[b*WAYS+w] == 1;
+        poisoned[w] = flips[b*WAYS+w] == 2;
+      end
+      bench.expect_bank(row, corrected, poisoned, exp.valid && s5_read[b] && bank_acl[b] != 0,
+                        bank_acl_family[b] != 0, exp.search, !exp.search && s5_op == MOP_ACL_KEY,
+                        bank_variant[b], hit, acl_priority, acl_result, exact);
+      exp.acl_hit[b] = hit;
+      exp.acl_prio[b] = acl_priority;
+      exp.acl_result[b] = acl_result;
+      if (exact) exp.exact[b*WAYS] = 1'b1;
+      if (exact) identity_flags++;
+    end
+    if (exp.error && !exp.acl_error) route_error_only++;
+    if (exp.acl_error && !exp.error) acl_error_only++;
   endfunction
 
   // Hamming code positions: data bit i at the i-th position from 3 that is
@@ -458,6 +1115,19 @@ module tb_wtn_cmp #(
       end
     end
     if (s7_error !== exp.error) fail("error", 0, int'(s7_error), int'(exp.error));
+    if (s7_acl_error !== exp.acl_error)
+      fail("acl error", 0, int'(s7_acl_error), int'(exp.acl_error));
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (s7_acl_bank_hit[b] !== exp.acl_hit[b])
+        fail("acl hit", b, int'(s7_acl_bank_hit[b]), int'(exp.acl_hit[b]));
+      if (s7_acl_bank_prio[b*PRIORITY_BITS+:PRIORITY_BITS] !== exp.acl_prio[b])
+        fail("acl priority", b, int'(s7_acl_bank_prio[b*PRIORITY_BITS+:PRIORITY_BITS]),
+             int'(exp.acl_prio[b]));
+      if (s7_acl_bank_result[b*NH_BITS+:NH_BITS] !== exp.acl_result[b])
+        fail("acl result", b, int'(s7_acl_bank_result[b*NH_BITS+:NH_BITS]),
+             int'(exp.acl_result[b]));
+      if (exp.acl_hit[b]) acl_hits++;
+    end
     if (s7_rpt_valid !== exp.rpt_valid)
       fail("rpt_valid", 0, int'(s7_rpt_valid), int'(exp.rpt_valid));
     if (s7_corr_count !== 8'(exp.corr_count))
@@ -511,6 +1181,11 @@ module tb_wtn_cmp #(
       end
     join_none
 
+    if (NUM_BANKS != wtn_tb_pkg::NUM_BANKS || WAYS != wtn_tb_pkg::WAYS ||
+        V6_BITS != wtn_tb_pkg::V6_BITS || NH_BITS != wtn_tb_pkg::NH_BITS ||
+        ACL_ID_BITS != wtn_tb_pkg::ACL_ID_BITS || RANGE_CHECKERS != wtn_tb_pkg::RANGE_CHECKERS)
+      $fatal(1, "TEST FAILED: the ACL model package was built for another size");
+
     s5_valid = 1'b0;
     random_config();
     repeat (3) @(posedge clk);
@@ -542,7 +1217,14 @@ module tb_wtn_cmp #(
     $display(
         "checks %0d, bank hits %0d, exact flags %0d, hidden matches %0d, syndromes %0d, errors %0d",
         checks, bank_hits, exact_hits, hidden_hits, syndrome_checks, errors);
-    if (errors == 0 && bank_hits > 100 && exact_hits > 10 && syndrome_checks > 100)
+    $display("rule hits %0d, identity flags %0d, route matches kept out of ACL banks %0d", acl_hits,
+             identity_flags, route_off_matches);
+    $display("slots with only a route error %0d, with only an ACL error %0d", route_error_only,
+             acl_error_only);
+    bench.report();
+    if (errors == 0 && bank_hits > 100 && exact_hits > 10 && syndrome_checks > 100 &&
+        acl_hits > 200 && identity_flags > 50 && route_off_matches > 20 &&
+        route_error_only > 20 && acl_error_only > 20 && bench.shortfalls(10) == 0)
       $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
