@@ -368,6 +368,10 @@ localparam ACL_OVF_ENTRY_BEATS = 7;
 localparam LOC_ACL_BIT         = 62;
 localparam [1:0] SPACE_ACL_OVF = 2'b11;
 
+// Location space of a slot command as wtn_cmd hands it on, {ACL, overflow}
+localparam [1:0] LOC_BANK      = 2'b00;
+localparam [1:0] LOC_ROUTE_OVF = 2'b01;
+
 // ACL registers
 localparam [11:0] REG_ACL_OVF_COUNT  = 12'h04C;
 localparam [11:0] REG_PARAM2         = 12'h050;

@@ -2,10 +2,12 @@
 //
 // Delete and modify read the candidate rows of every copy of the route with
 // READ_KEY and rewrite each row holding an exact match, then the overflow
-// entry if copy 0 found one. Slot reads and writes go straight to one bank row
+// entry if copy 0 found one. ACL_DELETE and ACL_MODIFY do the same with one
+// ACL_KEY per bank holding the rule, and one ACL_OVF_UPDATE when the ACL
+// overflow store holds it. Slot reads and writes go straight to one bank row
 // or overflow entry. A flush raises the flush register, sweeps every set of
-// every bank clearing the VRF's entries, then clears its overflow entries and
-// both defaults before dropping the register. Each set is read again after
+// the route banks clearing the VRF's entries, then clears its overflow entries
+// and both defaults before dropping the register. Each set is read again after
 // every row write, which checks that row and finds the next bank; a bank is
 // written once per set, and a row that reads back wrong goes to the fault queue.
 // Not every common parameter or shared constant is used here
@@ -27,6 +29,7 @@ module wtn_del #(
     clk,
     rst_n,
     class_cfg,
+    acl_class_cfg,
     bank_owner,
     del_start_valid,
     del_start_ready,
@@ -41,12 +44,16 @@ module wtn_del #(
     cmd_loc_index,
     cmd_loc_way,
     cmd_wdata,
+    cmd_acl_key,
+    cmd_prio,
+    cmd_evalid,
     del_done_valid,
     del_done_status,
     del_rd_data,
     del_rd_check,
     del_rd_err,
     del_rd_prefix,
+    del_rd_aoe,
     del_fault_valid,
     del_fault_bank,
     del_fault_set,
@@ -85,6 +92,10 @@ module wtn_del #(
   localparam [3:0] STEP_FLUSH_DEF1 = 4'd11;
   localparam [3:0] STEP_FLUSH_END = 4'd12;
   localparam [3:0] STEP_FINISH = 4'd13;
+  localparam [3:0] STEP_ACL_KEY = 4'd14;
+  localparam [3:0] STEP_ACL_WROTE = 4'd15;
+
+  localparam RULE_TOP = ACL_RULE_BITS - 1;
 
   localparam [1:0] PICK_EXACT = 2'd1;
   localparam [1:0] PICK_VRF = 2'd2;
@@ -93,6 +104,7 @@ module wtn_del #(
   input clk;
   input rst_n;
   input [NUM_CLASSES*CC_BITS-1:0] class_cfg;
+  input [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
   input [NUM_BANKS*BO_BITS-1:0] bank_owner;
 
   input del_start_valid;
@@ -103,17 +115,21 @@ module wtn_del #(
   input [LEN_BITS-1:0] cmd_len;
   input [ADDR_BITS-1:0] cmd_addr;
   input [NH_BITS-1:0] cmd_nh;
-  input cmd_loc_space;
+  input [1:0] cmd_loc_space;
   input [BANK_BITS-1:0] cmd_loc_bank;
   input [LOC_INDEX_BITS-1:0] cmd_loc_index;
   input [WAY_BITS-1:0] cmd_loc_way;
   input [SLOT_DATA_BITS-1:0] cmd_wdata;
+  input [ACL_KEY_BITS-1:0] cmd_acl_key;
+  input [PRIORITY_BITS-1:0] cmd_prio;
+  input cmd_evalid;
   output del_done_valid;
   output [3:0] del_done_status;
   output reg [SLOT_DATA_BITS-1:0] del_rd_data;
   output reg [SLOT_CHECK_BITS-1:0] del_rd_check;
   output reg [1:0] del_rd_err;
   output reg [ADDR_BITS-1:0] del_rd_prefix;
+  output reg [AOR_BITS-1:0] del_rd_aoe;
   output reg del_fault_valid;
   output reg [BANK_BITS-1:0] del_fault_bank;
   output reg [SET_BITS-1:0] del_fault_set;
@@ -151,11 +167,14 @@ module wtn_del #(
   reg [LEN_BITS-1:0] len_reg;
   reg [ADDR_BITS-1:0] addr_reg;
   reg [NH_BITS-1:0] nh_reg;
-  reg space_reg;
+  reg [1:0] space_reg;
   reg [BANK_BITS-1:0] loc_bank_reg;
   reg [LOC_INDEX_BITS-1:0] loc_index_reg;
   reg [WAY_BITS-1:0] loc_way_reg;
   reg [SLOT_DATA_BITS-1:0] wdata_reg;
+  reg [ACL_KEY_BITS-1:0] acl_key_reg;
+  reg [PRIORITY_BITS-1:0] prio_reg;
+  reg evalid_reg;
   reg [1:0] kind_reg;
   reg [LEN_BITS-1:0] index_end_reg;
   reg [NUM_BANKS-1:0] class_banks_reg;
@@ -167,6 +186,7 @@ module wtn_del #(
 
   // Captured response
   reg ovf_exact_reg;
+  reg acl_ovf_exact_reg;
   reg [OVF_IDX_BITS-1:0] ovf_exact_idx_reg;
   reg def_valid_reg;
   reg [1:0] def_err_reg;
@@ -212,11 +232,20 @@ module wtn_del #(
   wire response;
   wire is_modify = (op_reg == OP_MODIFY);
   wire is_route = (op_reg == OP_DELETE) || is_modify;
+  wire is_acl_modify = (op_reg == OP_ACL_MOD);
+  wire is_acl = (op_reg == OP_ACL_DEL) || is_acl_modify;
+  wire acl_space = (space_reg == SPACE_ACL_OVF);
+  wire route_ovf_space = (space_reg == LOC_ROUTE_OVF);
+  wire acl_ovf_left = acl_ovf_exact_reg && !ovf_done_reg;
 
   assign del_done_status = status_reg;
   assign del_mq_last = mq_last_reg;
+  // The ACL fields are held for the whole command, so they need no request
+  // register of their own
   assign del_mq_data = {
-    {(ACL_OVF_IDX_BITS + PRIORITY_BITS + ACL_KEY_BITS) {1'b0}},
+    loc_index_reg[ACL_OVF_IDX_BITS-1:0],
+    prio_reg,
+    acl_key_reg,
     1'b0,
     mq_idx_reg,
     mq_evalid_reg,
@@ -270,6 +299,41 @@ module wtn_del #(
       .spill     (class_spill)
   );
 
+  // Class of the rule
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A rule no class takes has an empty bank mask already
+  wire acl_found;
+  wire [1:0] acl_class;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_BANKS-1:0] acl_banks;
+
+  wtn_acl_class #(
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
+  ) u_acl_class (
+      .acl_class_cfg(acl_class_cfg),
+      .bank_owner   (bank_owner),
+      .family       (family_reg),
+      .dst_len      (len_reg),
+      .src_len      (acl_key_reg[ACLK_SLEN_LSB+:LEN_BITS]),
+      .proto_kind   (acl_key_reg[ACLK_PKIND_LSB+:ACL_KIND_BITS]),
+      .dport_kind   (acl_key_reg[ACLK_DKIND_LSB+:ACL_KIND_BITS]),
+      .sport_kind   (acl_key_reg[ACLK_SKIND_LSB+:ACL_KIND_BITS]),
+      .found        (acl_found),
+      .acl_class    (acl_class),
+      .bank_mask    (acl_banks)
+  );
+
   // Owned banks and their entry widths, for the flush sweep
   reg [NUM_BANKS-1:0] owned;
   reg [NUM_BANKS*2-1:0] bank_kinds;
@@ -288,6 +352,33 @@ module wtn_del #(
         bank_kinds[bank*2+:2] = KIND_V6S;
       end else begin
         bank_kinds[bank*2+:2] = KIND_V6L;
+      end
+    end
+  end
+
+  // An ACL bank flags the identity on way 0 only. A rule with an
+  // uncorrectable way counts as absent, so we drop its flag here as well
+  // rather than trust the compare alone.
+  reg [MR_BITS-1:0] pick_rsp;
+  reg row_unc;
+  integer rsp_bank;
+  integer rsp_way;
+
+  always @* begin
+    pick_rsp = mrsp_data;
+    for (rsp_bank = 0; rsp_bank < NUM_BANKS; rsp_bank = rsp_bank + 1) begin
+      row_unc = 1'b0;
+      for (rsp_way = 0; rsp_way < WAYS; rsp_way = rsp_way + 1) begin
+        if (mrsp_data[(rsp_bank*WAYS+rsp_way)*MR_WAY_BITS+MR_WAY_ERR_LSB+:2] == ERR_UNC) begin
+          row_unc = 1'b1;
+        end
+      end
+      if (is_acl) begin
+        for (rsp_way = 0; rsp_way < WAYS; rsp_way = rsp_way + 1) begin
+          if (row_unc || (rsp_way != 0)) begin
+            pick_rsp[(rsp_bank*WAYS+rsp_way)*MR_WAY_BITS+MR_WAY_EXACT] = 1'b0;
+          end
+        end
       end
     end
   end
@@ -321,7 +412,7 @@ module wtn_del #(
       .RANGE_CHECKERS(RANGE_CHECKERS),
       .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_pick (
-      .rsp_data  (mrsp_data),
+      .rsp_data  (pick_rsp),
       .scope     (pick_scope_reg),
       .kinds     (bank_kinds_reg),
       .mode      (pick_mode_reg),
@@ -357,6 +448,7 @@ module wtn_del #(
   reg [WAYS-1:0] old_valid;
   reg in_entry;
   reg [SLOT_DATA_BITS-1:0] slot_data;
+  reg [ACL_RULE_BITS-1:0] rule_payload;
   integer way;
 
   always @* begin
@@ -381,6 +473,14 @@ module wtn_del #(
       default:  payload[V6L_PAYLOAD_BITS-V4_USED_BITS+:NH_BITS] = nh_reg;
     endcase
 
+    // Rule payload with priority and result rewritten
+    for (way = 0; way < WAYS; way = way + 1) begin
+      rule_payload[RULE_TOP-way*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS] =
+          row_data_reg[way*SLOT_DATA_BITS+:SLOT_PAYLOAD_BITS];
+    end
+    rule_payload[RULE_TOP-ACLR_PRIO_OFF-:PRIORITY_BITS] = prio_reg;
+    rule_payload[RULE_TOP-ACLR_RESULT_OFF-:NH_BITS] = nh_reg;
+
     for (way = 0; way < WAYS; way = way + 1) begin
       old_valid[way] = row_data_reg[way*SLOT_DATA_BITS+SLOT_VALID_BIT];
       entry_offset = way - entry_start;
@@ -398,6 +498,13 @@ module wtn_del #(
         if (is_modify) begin
           slot_data[SLOT_PAYLOAD_BITS-1:0] =
               payload[PAYLOAD_TOP-entry_offset*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS];
+        end else begin
+          slot_data = {SLOT_DATA_BITS{1'b0}};
+        end
+      end else if (is_acl && !write_raw[way]) begin
+        if (is_acl_modify) begin
+          slot_data[SLOT_PAYLOAD_BITS-1:0] =
+              rule_payload[RULE_TOP-way*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS];
         end else begin
           slot_data = {SLOT_DATA_BITS{1'b0}};
         end
@@ -470,7 +577,18 @@ module wtn_del #(
             plan_mode = PICK_ANY;
             plan_scope = plan_mask;
             plan_step = (op_reg == OP_READ_SLOT) ? STEP_READ_SLOT : STEP_WRITE_SLOT;
-            if (space_reg == SPACE_OVF) begin
+            if (acl_space) begin
+              if (op_reg == OP_READ_SLOT) begin
+                plan_op = MOP_ACL_OVF_READ;
+              end else begin
+                plan_op = MOP_ACL_OVF_WRITE;
+                plan_evalid = evalid_reg;
+                plan_nh = nh_reg;
+                plan_addr = addr_reg;
+                plan_status = ST_OK;
+                plan_step = STEP_FINISH;
+              end
+            end else if (route_ovf_space) begin
               if (op_reg == OP_READ_SLOT) begin
                 plan_op = MOP_OVF_READ;
               end else begin
@@ -494,6 +612,14 @@ module wtn_del #(
             plan_op = MOP_FLUSH;
             plan_evalid = 1'b1;
             plan_step = STEP_FLUSH_SET;
+          end
+
+          OP_ACL_DEL, OP_ACL_MOD: begin
+            plan_op = MOP_ACL_KEY;
+            plan_last = 1'b0;
+            plan_mask = class_banks_reg;
+            plan_status = ST_NOT_FOUND;
+            plan_step = STEP_ACL_KEY;
           end
 
           default: begin
@@ -553,6 +679,41 @@ module wtn_del #(
         copy_done = 1'b1;
       end
 
+      // Banks are taken lowest first, each written once, and the ACL overflow
+      // store last. NOT_FOUND is known from the first response.
+      STEP_ACL_KEY: begin
+        plan_nh = nh_reg;
+        plan_evalid = is_acl_modify;
+        if (pick_valid_reg) begin
+          plan_op = MOP_WRITE_ROW;
+          plan_last = !(more_reg || acl_ovf_left);
+          plan_skip[pick_bank_reg] = 1'b1;
+          plan_found = 1'b1;
+          plan_status = ST_OK;
+          plan_step = plan_last ? STEP_FINISH : STEP_ACL_WROTE;
+        end else if (acl_ovf_left) begin
+          plan_op = MOP_ACL_OVF_UPDATE;
+          plan_found = 1'b1;
+          plan_ovf_done = 1'b1;
+          plan_status = ST_OK;
+        end
+      end
+
+      STEP_ACL_WROTE: begin
+        plan_nh = nh_reg;
+        plan_evalid = is_acl_modify;
+        if (more_reg) begin
+          plan_op = MOP_ACL_KEY;
+          plan_last = 1'b0;
+          plan_mask = class_banks_reg & ~skip_reg;
+          plan_scope = class_banks_reg & ~skip_reg;
+          plan_step = STEP_ACL_KEY;
+        end else begin
+          plan_op = MOP_ACL_OVF_UPDATE;
+          plan_ovf_done = 1'b1;
+        end
+      end
+
       STEP_READ_SLOT: begin
         plan_op_valid = 1'b0;
         plan_status   = ST_OK;
@@ -581,7 +742,7 @@ module wtn_del #(
           plan_last = 1'b0;
           plan_step = STEP_FLUSH_ROW;
         end
-        plan_mask  = {NUM_BANKS{1'b1}};
+        plan_mask  = owned_reg;
         plan_set   = plan_sweep_set;
         plan_mode  = PICK_VRF;
         plan_scope = owned_reg & ~plan_skip;
@@ -675,7 +836,8 @@ module wtn_del #(
 
   // Operation sequence
   wire op_read = (mq_op_reg == MOP_READ_KEY) || (mq_op_reg == MOP_READ_SETS) ||
-      (mq_op_reg == MOP_DEF_READ) || (mq_op_reg == MOP_OVF_READ);
+      (mq_op_reg == MOP_DEF_READ) || (mq_op_reg == MOP_OVF_READ) ||
+      (mq_op_reg == MOP_ACL_KEY) || (mq_op_reg == MOP_ACL_OVF_READ);
 
   wtn_eng_seq #(
       .NUM_BANKS     (NUM_BANKS),
@@ -737,6 +899,9 @@ module wtn_del #(
       loc_index_reg <= cmd_loc_index;
       loc_way_reg <= cmd_loc_way;
       wdata_reg <= cmd_wdata;
+      acl_key_reg <= cmd_acl_key;
+      prio_reg <= cmd_prio;
+      evalid_reg <= cmd_evalid;
       if (cmd_op == OP_WRITE_SLOT) begin
         addr_reg <= cmd_addr;
       end else begin
@@ -754,11 +919,16 @@ module wtn_del #(
     if (decode) begin
       kind_reg <= class_kind;
       index_end_reg <= class_index_end;
-      class_banks_reg <= class_spill ? {NUM_BANKS{1'b0}} : class_banks;
       copy_bits_reg <= class_copy_bits;
       owned_reg <= owned;
       bank_kinds_reg <= bank_kinds;
-      pick_scope_reg <= class_spill ? {NUM_BANKS{1'b0}} : class_banks;
+      if (is_acl) begin
+        class_banks_reg <= acl_banks;
+        pick_scope_reg  <= acl_banks;
+      end else begin
+        class_banks_reg <= class_spill ? {NUM_BANKS{1'b0}} : class_banks;
+        pick_scope_reg  <= class_spill ? {NUM_BANKS{1'b0}} : class_banks;
+      end
     end
 
     if (step) begin
@@ -791,7 +961,12 @@ module wtn_del #(
       mq_evalid_reg <= plan_evalid;
       mq_idx_reg <= plan_idx;
       if (step_reg == STEP_READ_SLOT) begin
-        if (space_reg == SPACE_OVF) begin
+        if (acl_space) begin
+          del_rd_data <= {SLOT_DATA_BITS{1'b0}};
+          del_rd_check <= {SLOT_CHECK_BITS{1'b0}};
+          del_rd_err <= ERR_NONE;
+          del_rd_prefix <= {ADDR_BITS{1'b0}};
+        end else if (route_ovf_space) begin
           del_rd_data <= {SLOT_DATA_BITS{1'b0}};
           del_rd_data[OVE_VALID_BIT] <= ove_valid_reg;
           del_rd_data[OVE_FAMILY_BIT] <= ove_family_reg;
@@ -812,6 +987,10 @@ module wtn_del #(
 
     if (response) begin
       ovf_exact_reg <= mrsp_data[MR_OVF_HIT_LSB];
+      acl_ovf_exact_reg <= mrsp_data[MR_AOVF_EXACT];
+      if (mq_op_reg == MOP_ACL_OVF_READ) begin
+        del_rd_aoe <= mrsp_data[MR_AOE_VALID+:AOR_BITS];
+      end
       ovf_exact_idx_reg <= mrsp_data[MR_OVF_HIDX_LSB+:OVF_IDX_BITS];
       def_valid_reg <= mrsp_data[MR_DEF_VALID];
       def_err_reg <= mrsp_data[MR_DEF_ERR_LSB+:2];

@@ -95,7 +95,7 @@ module wtn_engine_chk #(
   wire issue = mq_valid && mq_ready;
   wire [MOP_BITS-1:0] op = mq_data[MQ_OP_LSB+:MOP_BITS];
   wire is_read = (op == MOP_READ_KEY) || (op == MOP_READ_MOVE) || (op == MOP_READ_SETS) ||
-      (op == MOP_DEF_READ) || (op == MOP_OVF_READ);
+      (op == MOP_DEF_READ) || (op == MOP_OVF_READ) || (op == MOP_ACL_KEY) || (op == MOP_ACL_OVF_READ);
   wire own_response = mrsp_valid && (mrsp_agent == AGENT[AGENT_BITS-1:0]) && (mrsp_op == read_op);
 
   // Copies are told apart by their key read address: copy k of a route is

@@ -15,6 +15,7 @@ module wtn_flush_chk #(
 ) (
     input logic                clk,
     input logic                rst_n,
+    input logic [NUM_BANKS*5-1:0] bank_owner,
     input logic                del_start_valid,
     input logic                del_start_ready,
     input logic [         3:0] op_reg,
@@ -43,6 +44,11 @@ module wtn_flush_chk #(
   wire flushing = (op_reg == OP_FLUSH_VRF);
   wire set_read = issue && (mq_op_reg == MOP_READ_SETS);
   wire set_write = issue && (mq_op_reg == MOP_WRITE_ROW);
+
+  logic [NUM_BANKS-1:0] acl_banks;
+  always_comb
+    for (int b = 0; b < NUM_BANKS; b++)
+      acl_banks[b] = bank_owner[b*BO_BITS+BO_BITS-1] && bank_owner[b*BO_BITS+BO_ACL_BIT];
 
   logic in_sweep;
   logic [SET_BITS-1:0] set_now;
@@ -92,6 +98,11 @@ module wtn_flush_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     flushing && in_sweep && ((set_read && sweep_set_reg != set_now) ||
       (issue && mq_op_reg == MOP_OVF_FLUSH)) |-> reads == writes + 1);
+
+  // ACL banks are neither read nor written by the sweep
+  flush_route_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flushing && (set_read || set_write) |-> !(|(mq_mask_reg & acl_banks)));
 
   flush_set_time :
   assert property (@(posedge clk) disable iff (!rst_n) flushing && in_sweep |-> cycles <= SET_BOUND);

@@ -12,7 +12,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . wtn_eng_seq.v wtn_ins_class.v wtn_ins_pick.v wtn_del.v engine_bound_del_harness.sv --top engine_bound_del_harness
+read_slang -I . wtn_eng_seq.v wtn_ins_class.v wtn_ins_pick.v wtn_acl_class.v wtn_del.v engine_bound_del_harness.sv --top engine_bound_del_harness
 prep -flatten -top engine_bound_del_harness
 memory_map
 opt
@@ -26,6 +26,7 @@ rtl/wtn_defs.vh
 rtl/wtn_eng_seq.v
 rtl/wtn_ins_class.v
 rtl/wtn_ins_pick.v
+rtl/wtn_acl_class.v
 rtl/wtn_del.v
 dv/formal/engine_bound/engine_bound_del_harness.sv
 dv/formal/engine_bound/engine_bound_env.vh

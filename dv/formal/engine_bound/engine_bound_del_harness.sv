@@ -17,6 +17,7 @@ module engine_bound_del_harness #(
 ) (
     clk,
     class_cfg,
+    acl_class_cfg,
     bank_owner,
     start_valid,
     cmd_op,
@@ -30,6 +31,9 @@ module engine_bound_del_harness #(
     cmd_loc_index,
     cmd_loc_way,
     cmd_wdata,
+    cmd_acl_key,
+    cmd_prio,
+    cmd_evalid,
     grant,
     other_valid,
     other_agent,
@@ -40,6 +44,7 @@ module engine_bound_del_harness #(
 
   input clk;
   input [NUM_CLASSES*CC_BITS-1:0] class_cfg;
+  input [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
   input [NUM_BANKS*BO_BITS-1:0] bank_owner;
   input start_valid;
   input [3:0] cmd_op;
@@ -48,11 +53,14 @@ module engine_bound_del_harness #(
   input [LEN_BITS-1:0] cmd_len;
   input [ADDR_BITS-1:0] cmd_addr;
   input [NH_BITS-1:0] cmd_nh;
-  input cmd_loc_space;
+  input [1:0] cmd_loc_space;
   input [BANK_BITS-1:0] cmd_loc_bank;
   input [LOC_INDEX_BITS-1:0] cmd_loc_index;
   input [WAY_BITS-1:0] cmd_loc_way;
   input [SLOT_DATA_BITS-1:0] cmd_wdata;
+  input [ACL_KEY_BITS-1:0] cmd_acl_key;
+  input [PRIORITY_BITS-1:0] cmd_prio;
+  input cmd_evalid;
 
   localparam [AGENT_BITS-1:0] AGENT = AGENT_DEL;
 
@@ -76,13 +84,15 @@ module engine_bound_del_harness #(
   // wtn_cmd starts this engine for these commands only
   always @* begin
     assume ((cmd_op == OP_DELETE) || (cmd_op == OP_MODIFY) || (cmd_op == OP_READ_SLOT) ||
-            (cmd_op == OP_WRITE_SLOT) || (cmd_op == OP_FLUSH_VRF));
+            (cmd_op == OP_WRITE_SLOT) || (cmd_op == OP_FLUSH_VRF) || (cmd_op == OP_ACL_DEL) ||
+            (cmd_op == OP_ACL_MOD));
   end
 
   wire [SLOT_DATA_BITS-1:0] rd_data;
   wire [SLOT_CHECK_BITS-1:0] rd_check;
   wire [1:0] rd_err;
   wire [ADDR_BITS-1:0] rd_prefix;
+  wire [AOR_BITS-1:0] rd_aoe;
 
   `include "engine_bound_env.vh"
 
@@ -103,6 +113,7 @@ module engine_bound_del_harness #(
       .clk            (clk),
       .rst_n          (rst_n),
       .class_cfg      (class_cfg),
+      .acl_class_cfg  (acl_class_cfg),
       .bank_owner     (bank_owner),
       .del_start_valid(start_valid),
       .del_start_ready(start_ready),
@@ -117,12 +128,16 @@ module engine_bound_del_harness #(
       .cmd_loc_index  (cmd_loc_index),
       .cmd_loc_way    (cmd_loc_way),
       .cmd_wdata      (cmd_wdata),
+      .cmd_acl_key    (cmd_acl_key),
+      .cmd_prio       (cmd_prio),
+      .cmd_evalid     (cmd_evalid),
       .del_done_valid (done_valid),
       .del_done_status(done_status),
       .del_rd_data    (rd_data),
       .del_rd_check   (rd_check),
       .del_rd_err     (rd_err),
       .del_rd_prefix  (rd_prefix),
+      .del_rd_aoe     (rd_aoe),
       .del_mq_valid   (mq_valid),
       .del_mq_ready   (mq_ready),
       .del_mq_last    (mq_last),
@@ -134,11 +149,13 @@ module engine_bound_del_harness #(
   );
 
   assign is_read = (op == MOP_READ_KEY) || (op == MOP_READ_SETS) || (op == MOP_DEF_READ) ||
-      (op == MOP_OVF_READ);
+      (op == MOP_OVF_READ) || (op == MOP_ACL_KEY) || (op == MOP_ACL_OVF_READ);
 
   // Command and transaction watchdogs. A route command (DELETE, MODIFY) runs
-  // one transaction per copy, copy 0 first.
+  // one transaction per copy, copy 0 first; ACL_DELETE and ACL_MODIFY run
+  // one, opened by ACL_KEY.
   reg route_reg;
+  reg acl_reg;
   reg flush_reg;
   reg [OPS_BITS-1:0] txn_ops_reg;
   reg [1:0] cmd_ops_reg;
@@ -147,7 +164,8 @@ module engine_bound_del_harness #(
   reg copy_seen_reg;
 
   assign txn_open = (txn_ops_reg != {OPS_BITS{1'b0}});
-  wire route_cmd = (cmd_op == OP_DELETE) || (cmd_op == OP_MODIFY);
+  wire acl_cmd = (cmd_op == OP_ACL_DEL) || (cmd_op == OP_ACL_MOD);
+  wire route_cmd = (cmd_op == OP_DELETE) || (cmd_op == OP_MODIFY) || acl_cmd;
 
   wire [MAX_EXPAND_LOG-1:0] copy = u_del.copy_reg;
   wire [MAX_EXPAND_LOG-1:0] last_copy = u_del.last_copy;
@@ -156,6 +174,7 @@ module engine_bound_del_harness #(
   always @(posedge clk) begin
     if (!rst_n) begin
       route_reg <= 1'b0;
+      acl_reg <= 1'b0;
       flush_reg <= 1'b0;
       txn_ops_reg <= {OPS_BITS{1'b0}};
       cmd_ops_reg <= 2'd0;
@@ -164,6 +183,7 @@ module engine_bound_del_harness #(
     end else begin
       if (start) begin
         route_reg <= route_cmd;
+        acl_reg <= acl_cmd;
         flush_reg <= (cmd_op == OP_FLUSH_VRF);
         cmd_ops_reg <= 2'd0;
         copy_seen_reg <= 1'b0;
@@ -215,7 +235,9 @@ module engine_bound_del_harness #(
       // last copy, and every copy's transaction starts with its key read
       if (issue && route_reg) begin
         assert (copy <= last_copy);
-        if (txn_first) begin
+        if (txn_first && acl_reg) begin
+          assert ((op == MOP_ACL_KEY) && !copy_seen_reg);
+        end else if (txn_first) begin
           assert ((op == MOP_READ_KEY) || (op == MOP_DEF_READ));
           if (copy_seen_reg) begin
             assert ({1'b0, copy} == {1'b0, txn_copy_reg} + 1'b1);

@@ -94,6 +94,7 @@ module tb_engines;
   logic [7:0] del_rd_check;
   logic [1:0] del_rd_err;
   logic [ADDR_BITS-1:0] del_rd_prefix;
+  logic [AOR_BITS-1:0] del_rd_aoe;
   logic del_fault_valid;
   logic [BANK_BITS-1:0] del_fault_bank;
   logic [SET_BITS-1:0] del_fault_set;
@@ -165,6 +166,7 @@ module tb_engines;
       .clk            (clk),
       .rst_n          (rst_n),
       .class_cfg      (class_cfg),
+      .acl_class_cfg  ('0),
       .bank_owner     (bank_owner),
       .del_start_valid(del_start_valid),
       .del_start_ready(del_start_ready),
@@ -174,17 +176,21 @@ module tb_engines;
       .cmd_len        (cmd_len),
       .cmd_addr       (cmd_addr),
       .cmd_nh         (cmd_nh),
-      .cmd_loc_space  (cmd_loc_space),
+      .cmd_loc_space  ({1'b0, cmd_loc_space}),
       .cmd_loc_bank   (cmd_loc_bank),
       .cmd_loc_index  (cmd_loc_index),
       .cmd_loc_way    (cmd_loc_way),
       .cmd_wdata      (cmd_wdata),
+      .cmd_acl_key    ('0),
+      .cmd_prio       ('0),
+      .cmd_evalid     (1'b0),
       .del_done_valid (del_done_valid),
       .del_done_status(del_done_status),
       .del_rd_data    (del_rd_data),
       .del_rd_check   (del_rd_check),
       .del_rd_err     (del_rd_err),
       .del_rd_prefix  (del_rd_prefix),
+      .del_rd_aoe     (del_rd_aoe),
       .del_fault_valid(del_fault_valid),
       .del_fault_bank (del_fault_bank),
       .del_fault_set  (del_fault_set),
