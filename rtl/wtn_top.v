@@ -188,7 +188,11 @@ module wtn_top #(
   wire [LEN_BITS-1:0] cmd_len;
   wire [ADDR_BITS-1:0] cmd_addr;
   wire [NH_BITS-1:0] cmd_nh;
-  wire cmd_loc_space;
+  wire [1:0] cmd_loc_space;
+  wire [ACL_KEY_BITS-1:0] cmd_acl_key;
+  wire [15:0] cmd_prio;
+  wire cmd_evalid;
+  wire [AOR_BITS-1:0] del_rd_aoe;
   wire [BANK_BITS-1:0] cmd_loc_bank;
   wire [LOC_INDEX_BITS-1:0] cmd_loc_index;
   wire [WAY_BITS-1:0] cmd_loc_way;
@@ -858,6 +862,10 @@ module wtn_top #(
       .del_rd_data     (del_rd_data),
       .del_rd_check    (del_rd_check),
       .del_rd_err      (del_rd_err),
+      .cmd_acl_key     (cmd_acl_key),
+      .cmd_prio        (cmd_prio),
+      .cmd_evalid      (cmd_evalid),
+      .del_rd_aoe      (del_rd_aoe),
       .del_rd_prefix   (del_rd_prefix),
       .cpl_count_valid (cpl_count_valid),
       .cpl_count_status(cpl_count_status)
@@ -919,10 +927,10 @@ module wtn_top #(
       .clk            (clk),
       .rst_n          (rst_n),
       .acl_class_cfg  ({(NUM_ACL_CLASSES * ACC_BITS) {1'b0}}),
-      .cmd_acl_key    ({ACL_KEY_BITS{1'b0}}),
-      .cmd_prio       (16'd0),
-      .cmd_evalid     (1'b0),
-      .del_rd_aoe     (),
+      .cmd_acl_key    (cmd_acl_key),
+      .cmd_prio       (cmd_prio),
+      .cmd_evalid     (cmd_evalid),
+      .del_rd_aoe     (del_rd_aoe),
       .class_cfg      (class_cfg),
       .bank_owner     (bank_owner),
       .del_start_valid(del_start_valid),
@@ -933,7 +941,7 @@ module wtn_top #(
       .cmd_len        (cmd_len),
       .cmd_addr       (cmd_addr),
       .cmd_nh         (cmd_nh),
-      .cmd_loc_space  ({1'b0, cmd_loc_space}),
+      .cmd_loc_space  (cmd_loc_space),
       .cmd_loc_bank   (cmd_loc_bank),
       .cmd_loc_index  (cmd_loc_index),
       .cmd_loc_way    (cmd_loc_way),

@@ -1,43 +1,48 @@
 // Command unit checker: stream rules, engine handshakes, completion order
 module wtn_cmd_chk #(
-    parameter NUM_BANKS    = 16,
-    parameter SET_BITS     = 12,
-    parameter WAYS         = 4,
-    parameter V4_BITS      = 32,
-    parameter V6_BITS      = 128,
-    parameter VRF_BITS     = 10,
-    parameter NH_BITS      = 20,
-    parameter OVF_DEPTH    = 128,
-    parameter REPAIR_DEPTH = 4,
-    parameter ACL_ID_BITS = 8,
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
     parameter RANGE_CHECKERS = 16,
-    parameter ACL_OVF_DEPTH = 32
+    parameter ACL_OVF_DEPTH  = 32
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                init_done,
-    input logic                sweeping,
-    input logic                s_cmd_tvalid,
-    input logic                s_cmd_tready,
-    input logic [        63:0] s_cmd_tdata,
-    input logic                s_cmd_tlast,
-    input logic                m_cpl_tvalid,
-    input logic                m_cpl_tready,
-    input logic [        63:0] m_cpl_tdata,
-    input logic                m_cpl_tlast,
-    input logic                ins_start_valid,
-    input logic                ins_start_ready,
-    input logic                del_start_valid,
-    input logic                del_start_ready,
-    input logic [         3:0] cmd_op,
-    input logic [VRF_BITS-1:0] cmd_vrf,
-    input logic [         7:0] cmd_len,
-    input logic [ V6_BITS-1:0] cmd_addr,
-    input logic [        63:0] cmd_wdata,
-    input logic                ins_done_valid,
-    input logic                del_done_valid,
-    input logic                cmd_busy,
-    input logic                cpl_count_valid
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            init_done,
+    input logic                            sweeping,
+    input logic                            s_cmd_tvalid,
+    input logic                            s_cmd_tready,
+    input logic [                    63:0] s_cmd_tdata,
+    input logic                            s_cmd_tlast,
+    input logic                            m_cpl_tvalid,
+    input logic                            m_cpl_tready,
+    input logic [                    63:0] m_cpl_tdata,
+    input logic                            m_cpl_tlast,
+    input logic                            ins_start_valid,
+    input logic                            ins_start_ready,
+    input logic                            del_start_valid,
+    input logic                            del_start_ready,
+    input logic [                     3:0] cmd_op,
+    input logic                            cmd_family,
+    input logic [            VRF_BITS-1:0] cmd_vrf,
+    input logic [                     7:0] cmd_len,
+    input logic [             V6_BITS-1:0] cmd_addr,
+    input logic [                    63:0] cmd_wdata,
+    input logic [                     1:0] cmd_loc_space,
+    input logic [ACL_ID_BITS+V6_BITS+54:0] cmd_acl_key,
+    input logic [                    15:0] cmd_prio,
+    input logic                            cmd_evalid,
+    input logic                            ins_done_valid,
+    input logic                            del_done_valid,
+    input logic                            cmd_busy,
+    input logic                            cpl_count_valid
 );
 
   `include "wtn_defs.vh"
@@ -48,6 +53,7 @@ module wtn_cmd_chk #(
   wire cmd_beat = s_cmd_tvalid && s_cmd_tready;
   wire cpl_beat = m_cpl_tvalid && m_cpl_tready;
   wire started = (ins_start_valid && ins_start_ready) || (del_start_valid && del_start_ready);
+  wire start_offered = ins_start_valid || del_start_valid;
   wire done = ins_done_valid || del_done_valid;
 
   // Reset
@@ -80,6 +86,8 @@ module wtn_cmd_chk #(
       ins_start_valid && !ins_start_ready |=> ins_start_valid && $stable(
       cmd_op
   ) && $stable(
+      cmd_family
+  ) && $stable(
       cmd_addr
   ) && $stable(
       cmd_len
@@ -87,6 +95,14 @@ module wtn_cmd_chk #(
       cmd_vrf
   ) && $stable(
       cmd_wdata
+  ) && $stable(
+      cmd_loc_space
+  ) && $stable(
+      cmd_acl_key
+  ) && $stable(
+      cmd_prio
+  ) && $stable(
+      cmd_evalid
   ));
 
   a_del_held :
@@ -94,6 +110,8 @@ module wtn_cmd_chk #(
       del_start_valid && !del_start_ready |=> del_start_valid && $stable(
       cmd_op
   ) && $stable(
+      cmd_family
+  ) && $stable(
       cmd_addr
   ) && $stable(
       cmd_len
@@ -101,7 +119,45 @@ module wtn_cmd_chk #(
       cmd_vrf
   ) && $stable(
       cmd_wdata
+  ) && $stable(
+      cmd_loc_space
+  ) && $stable(
+      cmd_acl_key
+  ) && $stable(
+      cmd_prio
+  ) && $stable(
+      cmd_evalid
   ));
+
+  // Engine choice: inserts to wtn_ins, everything else to wtn_del
+  a_ins_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ins_start_valid |-> cmd_op == OP_INSERT || cmd_op == OP_ACL_INS);
+
+  a_del_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      del_start_valid |-> cmd_op != OP_INSERT && cmd_op != OP_ACL_INS);
+
+  // FLUSH_ACL is refused in wtn_cmd until wtn_del runs the flush
+  a_flush_acl_held :
+  assert property (@(posedge clk) disable iff (!rst_n) start_offered |-> cmd_op != OP_ACL_FLUSH);
+
+  // Engines see normalized rules: no prefix bit past its length, no value
+  // behind a spec of kind any
+  wire [ACL_KEY_BITS-1:0] key = cmd_acl_key;
+  wire [V6_BITS-1:0] key_src = key[ACLK_SRC_LSB+:V6_BITS];
+  wire [7:0] key_src_len = key[ACLK_SLEN_LSB+:8];
+  wire rule_start = cmd_op == OP_ACL_INS || cmd_op == OP_ACL_DEL || cmd_op == OP_ACL_MOD ||
+      (cmd_op == OP_WRITE_SLOT && cmd_loc_space == SPACE_ACL_OVF && cmd_evalid);
+  wire rule_normal = (cmd_addr & ({V6_BITS{1'b1}} >> cmd_len)) == '0 &&
+      (key_src & ({V6_BITS{1'b1}} >> key_src_len)) == '0 &&
+      (key[ACLK_PKIND_LSB+:2] != SPEC_ANY || key[ACLK_PROTO_LSB+:8] == '0) &&
+      (key[ACLK_DKIND_LSB+:2] != SPEC_ANY || key[ACLK_DPORT_LSB+:16] == '0) &&
+      (key[ACLK_SKIND_LSB+:2] != SPEC_ANY || key[ACLK_SPORT_LSB+:16] == '0) &&
+      !key[ACLK_L4_BIT];
+
+  a_rule_normal :
+  assert property (@(posedge clk) disable iff (!rst_n) start_offered && rule_start |-> rule_normal);
 
   // Packet and completion bookkeeping
   //
@@ -171,6 +227,10 @@ module wtn_cmd_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       cpl_header |-> m_cpl_tlast == !(m_cpl_tdata[63:60] == OP_READ_SLOT &&
       m_cpl_tdata[59:56] == ST_OK));
+
+  a_flush_acl_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_header && m_cpl_tdata[63:60] == OP_ACL_FLUSH |-> m_cpl_tdata[59:56] == ST_BAD_COMMAND);
 
   // Engines finish only what they started, one at a time
   a_done_started :

@@ -6,18 +6,18 @@
 // recorded, and the completion with the same number must carry them. The
 // engines and wtn_csr are free inputs, held only to their interface rules.
 module cmd_order_harness #(
-    parameter NUM_BANKS    = 2,
-    parameter SET_BITS     = 3,
-    parameter WAYS         = 2,
-    parameter V4_BITS      = 8,
-    parameter V6_BITS      = 8,
-    parameter VRF_BITS     = 2,
-    parameter NH_BITS      = 4,
-    parameter OVF_DEPTH    = 4,
-    parameter REPAIR_DEPTH = 2,
-    parameter ACL_ID_BITS = 2,
+    parameter NUM_BANKS      = 2,
+    parameter SET_BITS       = 3,
+    parameter WAYS           = 2,
+    parameter V4_BITS        = 8,
+    parameter V6_BITS        = 8,
+    parameter VRF_BITS       = 2,
+    parameter NH_BITS        = 4,
+    parameter OVF_DEPTH      = 4,
+    parameter REPAIR_DEPTH   = 2,
+    parameter ACL_ID_BITS    = 2,
     parameter RANGE_CHECKERS = 2,
-    parameter ACL_OVF_DEPTH = 4
+    parameter ACL_OVF_DEPTH  = 4
 ) (
     clk,
     rst_n,
@@ -37,7 +37,8 @@ module cmd_order_harness #(
     del_rd_data,
     del_rd_check,
     del_rd_err,
-    del_rd_prefix
+    del_rd_prefix,
+    del_rd_aoe
 );
 
   `include "wtn_defs.vh"
@@ -67,6 +68,7 @@ module cmd_order_harness #(
   input [SLOT_CHECK_BITS-1:0] del_rd_check;
   input [1:0] del_rd_err;
   input [ADDR_BITS-1:0] del_rd_prefix;
+  input [AOR_BITS-1:0] del_rd_aoe;
 
   wire s_cmd_tready;
   wire m_cpl_tvalid;
@@ -77,18 +79,18 @@ module cmd_order_harness #(
   wire cmd_busy;
 
   wtn_cmd #(
-      .NUM_BANKS   (NUM_BANKS),
-      .SET_BITS    (SET_BITS),
-      .WAYS        (WAYS),
-      .V4_BITS     (V4_BITS),
-      .V6_BITS     (V6_BITS),
-      .VRF_BITS    (VRF_BITS),
-      .NH_BITS     (NH_BITS),
-      .OVF_DEPTH   (OVF_DEPTH),
-      .REPAIR_DEPTH(REPAIR_DEPTH),
-      .ACL_ID_BITS(ACL_ID_BITS),
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
       .RANGE_CHECKERS(RANGE_CHECKERS),
-      .ACL_OVF_DEPTH(ACL_OVF_DEPTH)
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_cmd (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -118,6 +120,9 @@ module cmd_order_harness #(
       .cmd_loc_index   (),
       .cmd_loc_way     (),
       .cmd_wdata       (),
+      .cmd_acl_key     (),
+      .cmd_prio        (),
+      .cmd_evalid      (),
       .ins_done_valid  (ins_done_valid),
       .ins_done_status (ins_done_status),
       .del_done_valid  (del_done_valid),
@@ -126,6 +131,7 @@ module cmd_order_harness #(
       .del_rd_check    (del_rd_check),
       .del_rd_err      (del_rd_err),
       .del_rd_prefix   (del_rd_prefix),
+      .del_rd_aoe      (del_rd_aoe),
       .cmd_busy        (cmd_busy),
       .cpl_count_valid (),
       .cpl_count_status()
@@ -251,8 +257,8 @@ module cmd_order_harness #(
 
   wire [2:0] state = u_cmd.state_reg;
   wire parser_holds = state != STATE_HEADER;
-  wire builder_busy = u_cmd.cpl_left_reg != 3'd0;
-  wire builder_header = builder_busy && u_cmd.cpl_index_reg == 2'd0;
+  wire builder_busy = u_cmd.cpl_left_reg != 4'd0;
+  wire builder_header = builder_busy && u_cmd.cpl_index_reg == 3'd0;
   wire cpl_load = u_cmd.cpl_load_self || u_cmd.cpl_load_done;
   wire [1:0] fifo_read = u_cmd.u_cpl_fifo.rd_ptr_reg;
   wire [1:0] fifo_write = u_cmd.u_cpl_fifo.wr_ptr_reg;
@@ -267,7 +273,7 @@ module cmd_order_harness #(
     if (cpl_load) builder_number <= commands - 1'b1;
     if (u_cmd.push) begin
       slot_number[fifo_write*NUMBER_BITS+:NUMBER_BITS] <= builder_number;
-      slot_header[fifo_write] <= u_cmd.cpl_index_reg == 2'd0;
+      slot_header[fifo_write] <= u_cmd.cpl_index_reg == 3'd0;
     end
   end
 
@@ -312,17 +318,19 @@ module cmd_order_harness #(
   assert property (@(posedge clk) !rst_n || !(state == STATE_START || state == STATE_WAIT) ||
       !builder_busy);
 
+  wire insert_op = u_cmd.op_reg == OP_INSERT || u_cmd.op_reg == OP_ACL_INS;
+
   a_parser_engines :
-  assert property (@(posedge clk) !rst_n || (ins_running == (state == STATE_WAIT &&
-      u_cmd.op_reg == OP_INSERT) && del_running == (state == STATE_WAIT &&
-      u_cmd.op_reg != OP_INSERT)));
+  assert property (@(posedge clk) !rst_n || (ins_running == (state == STATE_WAIT && insert_op) &&
+      del_running == (state == STATE_WAIT && !insert_op)));
 
   // Builder
-  wire [3:0] builder_length = u_cmd.cpl_index_reg + u_cmd.cpl_left_reg;
+  wire [4:0] builder_length = u_cmd.cpl_index_reg + u_cmd.cpl_left_reg;
 
   a_builder_shape :
-  assert property (@(posedge clk) !rst_n || !builder_busy || (u_cmd.cpl_left_reg <= 3'd4 &&
-      (builder_length == 4'd1 || builder_length == 4'd2 || builder_length == 4'd4)));
+  assert property (@(posedge clk) !rst_n || !builder_busy || (u_cmd.cpl_left_reg <= 4'd8 &&
+      (builder_length == 5'd1 || builder_length == 5'd2 || builder_length == 5'd4 ||
+      builder_length == 5'd8)));
 
   a_builder_number :
   assert property (@(posedge clk) !rst_n || !builder_busy ||
