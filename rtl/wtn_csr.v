@@ -43,6 +43,8 @@ module wtn_csr #(
     irq,
     class_cfg,
     bank_owner,
+    acl_class_cfg,
+    range_cfg,
     enabled,
     clear_req,
     scrub_rate,
@@ -53,6 +55,8 @@ module wtn_csr #(
     pipe_empty,
     class_occ,
     ovf_count,
+    acl_class_occ,
+    acl_ovf_count,
     fault_valid,
     fault_bank,
     fault_way,
@@ -66,6 +70,8 @@ module wtn_csr #(
     cnt_res_push,
     cnt_res_hit,
     cnt_res_err,
+    cnt_res_acl_hit,
+    cnt_res_acl_err,
     cpl_count_valid,
     cpl_count_status,
     cnt_maint_cmd,
@@ -112,6 +118,11 @@ module wtn_csr #(
 
   localparam [31:0] PARAM0_VALUE = NUM_BANKS + (SET_BITS << 8) + (WAYS << 16) + (VRF_BITS << 24);
   localparam [31:0] PARAM1_VALUE = OVF_DEPTH + (NH_BITS << 16) + (RESULT_LATENCY << 24);
+  localparam [31:0] PARAM2_VALUE = (ACL_ID_BITS << PARAM2_ID_BITS_LSB) +
+      (RANGE_CHECKERS << PARAM2_CHECKERS_LSB) + (ACL_OVF_DEPTH << PARAM2_OVF_LSB);
+  localparam RANGE_COUNT = 2 * RANGE_CHECKERS;
+  localparam POOL_BITS = RANGE_CHECKERS * RANGE_REG_BITS;
+  localparam ACL_CLASS_BITS = $clog2(NUM_ACL_CLASSES);
   localparam IRQ_BITS = 3;
   localparam FAULT_CNT_BITS = 5;
 
@@ -147,6 +158,8 @@ module wtn_csr #(
 
   output wire [NUM_CLASSES*CC_BITS-1:0] class_cfg;
   output wire [NUM_BANKS*BO_BITS-1:0] bank_owner;
+  output wire [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
+  output wire [RANGE_COUNT*RANGE_REG_BITS-1:0] range_cfg;
   output wire enabled;
   output wire clear_req;
   output wire [31:0] scrub_rate;
@@ -158,6 +171,8 @@ module wtn_csr #(
   input wire pipe_empty;
   input wire [NUM_CLASSES*OCC_BITS-1:0] class_occ;
   input wire [OVF_CNT_BITS-1:0] ovf_count;
+  input wire [NUM_ACL_CLASSES*OCC_BITS-1:0] acl_class_occ;
+  input wire [ACL_OVF_CNT_BITS-1:0] acl_ovf_count;
 
   input wire fault_valid;
   input wire [4:0] fault_bank;
@@ -173,6 +188,8 @@ module wtn_csr #(
   input wire cnt_res_push;
   input wire cnt_res_hit;
   input wire cnt_res_err;
+  input wire cnt_res_acl_hit;
+  input wire cnt_res_acl_err;
   input wire cpl_count_valid;
   input wire [3:0] cpl_count_status;
   input wire cnt_maint_cmd;
@@ -227,6 +244,8 @@ module wtn_csr #(
   reg fault_pop_reg;
   reg [NUM_CLASSES*CC_BITS-1:0] class_cfg_reg;
   reg [NUM_BANKS*BO_BITS-1:0] bank_owner_reg;
+  reg [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg_reg;
+  reg [RANGE_COUNT*RANGE_REG_BITS-1:0] range_reg;
 
   // Default-table window
   reg [1:0] def_state_reg;
@@ -238,7 +257,7 @@ module wtn_csr #(
   reg [1:0] def_err_reg;
   reg def_write_reg;
 
-  reg [NUM_COUNTERS*COUNTER_BITS-1:0] counters_reg;
+  reg [NUM_COUNTERS_ACL*COUNTER_BITS-1:0] counters_reg;
 
   // Address decode
   wire [7:2] aw_low = aw_addr_reg[7:2];
@@ -247,11 +266,24 @@ module wtn_csr #(
   wire [5:0] ar_word = ar_low[7:2];
   wire [2:0] aw_class = aw_low[6:4];
   wire [2:0] ar_class = ar_low[6:4];
+  wire [ACL_CLASS_BITS-1:0] aw_acl_class = aw_low[5:4];
+  wire [ACL_CLASS_BITS-1:0] ar_acl_class = ar_low[5:4];
+  wire [4:0] aw_range_word = aw_addr_reg[6:2];
+  wire [4:0] ar_range_word = ar_addr_reg[6:2];
+  wire aw_range_dst = aw_addr_reg[7];
+  wire ar_range_dst = ar_addr_reg[7];
+  wire [CHECKER_BITS-1:0] ar_checker = ar_range_word[CHECKER_BITS-1:0];
 
   wire aw_class_cfg = aw_addr_reg[11:8] == 4'h1 && !aw_low[7] && aw_low[3:2] == 2'd0;
   wire aw_class_occ = aw_addr_reg[11:8] == 4'h1 && !aw_low[7] && aw_low[3:2] == 2'd1;
   wire aw_owner = aw_addr_reg[11:8] == 4'h2 && {26'd0, aw_word} < NUM_BANKS;
-  wire aw_counter = aw_addr_reg[11:8] == 4'h3 && {26'd0, aw_word} < NUM_COUNTERS;
+  wire aw_counter = aw_addr_reg[11:8] == 4'h3 && {26'd0, aw_word} < NUM_COUNTERS_ACL;
+  wire aw_acl_row = aw_addr_reg[11:8] == 4'h1 && aw_low[7:6] == 2'b10;
+  wire aw_acl_cfg = aw_acl_row && {28'd0, aw_low[3:2], 2'b00} == REG_ACL_CFG_OFF;
+  wire aw_acl_occ = aw_acl_row && {28'd0, aw_low[3:2], 2'b00} == REG_ACL_OCC_OFF;
+  wire aw_acl_len = aw_acl_row && {28'd0, aw_low[3:2], 2'b00} == REG_ACL_LEN_OFF;
+  wire aw_range = aw_addr_reg[11:8] == REG_SRC_RANGE_BASE[11:8] &&
+      {27'd0, aw_range_word} < RANGE_CHECKERS;
   wire aw_ctrl = aw_addr_reg[11:2] == REG_CTRL[11:2];
   wire aw_irq_status = aw_addr_reg[11:2] == REG_IRQ_STATUS[11:2];
   wire aw_irq_enable = aw_addr_reg[11:2] == REG_IRQ_ENABLE[11:2];
@@ -266,9 +298,12 @@ module wtn_csr #(
       aw_addr_reg[11:2] == REG_STATUS[11:2] || aw_addr_reg[11:2] == REG_PARAM0[11:2] ||
       aw_addr_reg[11:2] == REG_PARAM1[11:2] || aw_addr_reg[11:2] == REG_FAULT_STAT[11:2] ||
       aw_addr_reg[11:2] == REG_FAULT_HEAD[11:2] || aw_addr_reg[11:2] == REG_DEF_STATUS[11:2] ||
-      aw_addr_reg[11:2] == REG_OVF_COUNT[11:2] || aw_addr_reg[11:2] == REG_VERSION[11:2];
+      aw_addr_reg[11:2] == REG_OVF_COUNT[11:2] || aw_addr_reg[11:2] == REG_VERSION[11:2] ||
+      aw_addr_reg[11:2] == REG_ACL_OVF_COUNT[11:2] || aw_addr_reg[11:2] == REG_PARAM2[11:2] ||
+      aw_acl_occ;
+  wire aw_layout = aw_class_cfg || aw_owner || aw_acl_cfg || aw_acl_len;
   wire aw_writable = aw_ctrl || aw_irq_status || aw_irq_enable || aw_scrub || aw_fault_pop ||
-      aw_def_addr || aw_def_data || aw_def_cmd || aw_cnt_clear || aw_class_cfg || aw_owner;
+      aw_def_addr || aw_def_data || aw_def_cmd || aw_cnt_clear || aw_layout || aw_range;
   wire aw_mapped = aw_read_only || aw_writable;
 
   // Write rules
@@ -278,7 +313,7 @@ module wtn_csr #(
   wire def_cmd_ok = !def_busy && (w_data_reg == DEF_CMD_READ || w_data_reg == DEF_CMD_WRITE) &&
       {16'd0, def_vrf_reg} < VRFS;
 
-  wire refused = ((aw_class_cfg || aw_owner) && !layout_open) || (aw_def_cmd && !def_cmd_ok) ||
+  wire refused = (aw_layout && !layout_open) || (aw_def_cmd && !def_cmd_ok) ||
       ((aw_def_addr || aw_def_data) && def_busy);
   wire [1:0] write_resp = !aw_mapped ? RESP_DECERR :
       (w_strb_reg != 4'hF || aw_read_only || refused) ? RESP_SLVERR : RESP_OKAY;
@@ -328,6 +363,7 @@ module wtn_csr #(
   // Enable check
   wire check_pass;
   wire [NUM_CLASSES-1:0] density_warn;
+  wire [NUM_ACL_CLASSES-1:0] acl_density_warn;
 
   wtn_csr_check #(
       .NUM_BANKS(NUM_BANKS),
@@ -346,8 +382,10 @@ module wtn_csr #(
       .clk(clk),
       .class_cfg(class_cfg_reg),
       .bank_owner(bank_owner_reg),
+      .acl_class_cfg(acl_class_cfg_reg),
       .check_pass(check_pass),
-      .density_warn(density_warn)
+      .density_warn(density_warn),
+      .acl_density_warn(acl_density_warn)
   );
 
   // Enable sequence
@@ -365,7 +403,7 @@ module wtn_csr #(
       clear_seen_reg    <= 1'b0;
     end else begin
       clear_req_reg <= 1'b0;
-      if (write_ok && (aw_class_cfg || aw_owner)) dirty_reg <= 1'b1;
+      if (write_ok && aw_layout) dirty_reg <= 1'b1;
 
       // A clear stays pending until its sweep has risen and fallen, even if
       // software disables again meanwhile, so a quick re-enable cannot
@@ -433,15 +471,51 @@ module wtn_csr #(
           bank_owner_reg[item*BO_BITS+:BO_BITS] <= {BO_BITS{1'b0}};
         end else if (write_ok && aw_owner && aw_word == item) begin
           bank_owner_reg[item*BO_BITS+:BO_BITS] <= {
-            w_data_reg[31], 1'b0, w_data_reg[CLASS_BITS-1:0]
+            w_data_reg[31], w_data_reg[OWNER_CLASS_BITS-1:0]
           };
+        end
+      end
+    end
+
+    for (item = 0; item < NUM_ACL_CLASSES; item = item + 1) begin : g_acl_class
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          acl_class_cfg_reg[item*ACC_BITS+:ACC_BITS] <= {ACC_BITS{1'b0}};
+        end else if (write_ok && aw_acl_cfg && aw_acl_class == item) begin
+          acl_class_cfg_reg[item*ACC_BITS+ACC_ENABLED_BIT] <= w_data_reg[ACFG_ENABLED_BIT];
+          acl_class_cfg_reg[item*ACC_BITS+ACC_FAMILY_BIT]  <= w_data_reg[ACFG_FAMILY_BIT];
+          acl_class_cfg_reg[item*ACC_BITS+ACC_PROTO_BIT]   <= w_data_reg[ACFG_PROTO_BIT];
+          acl_class_cfg_reg[item*ACC_BITS+ACC_DPORT_BIT]   <= w_data_reg[ACFG_DPORT_BIT];
+          acl_class_cfg_reg[item*ACC_BITS+ACC_SPORT_BIT]   <= w_data_reg[ACFG_SPORT_BIT];
+        end else if (write_ok && aw_acl_len && aw_acl_class == item) begin
+          acl_class_cfg_reg[item*ACC_BITS+ACC_DMIN_LSB+:LEN_BITS] <= w_data_reg[ALEN_DMIN_LSB+:8];
+          acl_class_cfg_reg[item*ACC_BITS+ACC_DMAX_LSB+:LEN_BITS] <= w_data_reg[ALEN_DMAX_LSB+:8];
+          acl_class_cfg_reg[item*ACC_BITS+ACC_SMIN_LSB+:LEN_BITS] <= w_data_reg[ALEN_SMIN_LSB+:8];
+          acl_class_cfg_reg[item*ACC_BITS+ACC_SMAX_LSB+:LEN_BITS] <= w_data_reg[ALEN_SMAX_LSB+:8];
+        end
+      end
+    end
+
+    // Range checkers are not class registers, so a write is taken whatever the enable
+    for (item = 0; item < RANGE_COUNT; item = item + 1) begin : g_range
+      localparam IS_DST = item >= RANGE_CHECKERS;
+      localparam CHECKER = IS_DST ? item - RANGE_CHECKERS : item;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          range_reg[item*RANGE_REG_BITS+:RANGE_REG_BITS] <= RANGE_RESET;
+        end else if (write_ok && aw_range && aw_range_dst == IS_DST &&
+            {27'd0, aw_range_word} == CHECKER) begin
+          range_reg[item*RANGE_REG_BITS+:RANGE_REG_BITS] <= w_data_reg;
         end
       end
     end
   endgenerate
 
-  assign class_cfg  = class_cfg_reg;
+  assign class_cfg = class_cfg_reg;
   assign bank_owner = bank_owner_reg;
+  assign acl_class_cfg = acl_class_cfg_reg;
+  assign range_cfg = range_reg;
 
   // Interrupts, scrub rate and fault pop
   wire [IRQ_BITS-1:0] irq_status = {dropped_seen_reg, overflow_seen_reg, fault_valid};
@@ -542,10 +616,10 @@ module wtn_csr #(
   assign csr_mq_data  = mq_data;
 
   // Event counters
-  reg [NUM_COUNTERS*8-1:0] amounts;
+  reg [NUM_COUNTERS_ACL*8-1:0] amounts;
   integer status;
   always @(*) begin
-    amounts = {NUM_COUNTERS * 8{1'b0}};
+    amounts = {NUM_COUNTERS_ACL * 8{1'b0}};
     amounts[CNT_SEARCHES*8] = cnt_search;
     amounts[CNT_HITS*8] = cnt_res_push && cnt_res_hit;
     amounts[CNT_ERR_RESULTS*8] = cnt_res_push && cnt_res_err;
@@ -559,13 +633,15 @@ module wtn_csr #(
     amounts[CNT_SCRUB_PASS*8] = cnt_scrub_pass;
     amounts[CNT_REPAIRS*8] = cnt_repair;
     amounts[CNT_STUCK*8] = cnt_stuck;
+    amounts[CNT_ACL_HITS*8] = cnt_res_push && cnt_res_acl_hit;
+    amounts[CNT_ACL_ERR_RESULTS*8] = cnt_res_push && cnt_res_acl_err;
   end
 
   wire counter_clear = write_ok && aw_cnt_clear && w_data_reg[0];
 
   genvar counter;
   generate
-    for (counter = 0; counter < NUM_COUNTERS; counter = counter + 1) begin : g_counter
+    for (counter = 0; counter < NUM_COUNTERS_ACL; counter = counter + 1) begin : g_counter
       wire [COUNTER_BITS:0] sum = {1'b0, counters_reg[counter*COUNTER_BITS+:COUNTER_BITS]} +
           {{(COUNTER_BITS - 7) {1'b0}}, amounts[counter*8+:8]};
       always @(posedge clk) begin
@@ -584,14 +660,24 @@ module wtn_csr #(
   wire ar_class_cfg = ar_addr_reg[11:8] == 4'h1 && !ar_low[7] && ar_low[3:2] == 2'd0;
   wire ar_class_occ = ar_addr_reg[11:8] == 4'h1 && !ar_low[7] && ar_low[3:2] == 2'd1;
   wire ar_owner = ar_addr_reg[11:8] == 4'h2 && {26'd0, ar_word} < NUM_BANKS;
-  wire ar_counter = ar_addr_reg[11:8] == 4'h3 && {26'd0, ar_word} < NUM_COUNTERS;
+  wire ar_counter = ar_addr_reg[11:8] == 4'h3 && {26'd0, ar_word} < NUM_COUNTERS_ACL;
+  wire ar_acl_row = ar_addr_reg[11:8] == 4'h1 && ar_low[7:6] == 2'b10;
+  wire ar_acl_cfg = ar_acl_row && {28'd0, ar_low[3:2], 2'b00} == REG_ACL_CFG_OFF;
+  wire ar_acl_occ = ar_acl_row && {28'd0, ar_low[3:2], 2'b00} == REG_ACL_OCC_OFF;
+  wire ar_acl_len = ar_acl_row && {28'd0, ar_low[3:2], 2'b00} == REG_ACL_LEN_OFF;
+  wire ar_range = ar_addr_reg[11:8] == REG_SRC_RANGE_BASE[11:8] &&
+      {27'd0, ar_range_word} < RANGE_CHECKERS;
 
   wire [CC_BITS-1:0] read_cfg = class_cfg_reg[ar_class*CC_BITS+:CC_BITS];
   wire [BO_BITS-1:0] read_owner = bank_owner_reg[ar_word[BANK_BITS-1:0]*BO_BITS+:BO_BITS];
+  wire [ACC_BITS-1:0] read_acl = acl_class_cfg_reg[ar_acl_class*ACC_BITS+:ACC_BITS];
+  wire [POOL_BITS-1:0] read_pool = ar_range_dst ? range_reg[POOL_BITS+:POOL_BITS] :
+      range_reg[0+:POOL_BITS];
   wire [7:0] density_byte = density_warn;
   wire [15:0] status_low = {
     density_byte, 3'd0, enabled_reg, sweeping, config_error_reg, idle, init_done
   };
+  wire [15:0] status_high = {{(16 - NUM_ACL_CLASSES) {1'b0}}, acl_density_warn};
 
   reg [31:0] read_data;
   reg read_mapped;
@@ -614,13 +700,28 @@ module wtn_csr #(
       };
     end else if (ar_counter) begin
       read_data = counters_reg[ar_word*COUNTER_BITS+:COUNTER_BITS];
+    end else if (ar_acl_cfg) begin
+      read_data[ACFG_ENABLED_BIT] = read_acl[ACC_ENABLED_BIT];
+      read_data[ACFG_FAMILY_BIT]  = read_acl[ACC_FAMILY_BIT];
+      read_data[ACFG_PROTO_BIT]   = read_acl[ACC_PROTO_BIT];
+      read_data[ACFG_DPORT_BIT]   = read_acl[ACC_DPORT_BIT];
+      read_data[ACFG_SPORT_BIT]   = read_acl[ACC_SPORT_BIT];
+    end else if (ar_acl_len) begin
+      read_data[ALEN_DMIN_LSB+:8] = read_acl[ACC_DMIN_LSB+:LEN_BITS];
+      read_data[ALEN_DMAX_LSB+:8] = read_acl[ACC_DMAX_LSB+:LEN_BITS];
+      read_data[ALEN_SMIN_LSB+:8] = read_acl[ACC_SMIN_LSB+:LEN_BITS];
+      read_data[ALEN_SMAX_LSB+:8] = read_acl[ACC_SMAX_LSB+:LEN_BITS];
+    end else if (ar_acl_occ) begin
+      read_data = acl_class_occ[ar_acl_class*OCC_BITS+:OCC_BITS];
+    end else if (ar_range) begin
+      read_data = read_pool[ar_checker*RANGE_REG_BITS+:RANGE_REG_BITS];
     end else begin
       case ({
         ar_addr_reg[11:2], 2'b00
       })
         REG_ID: read_data = ID_VALUE;
         REG_CTRL: read_data = {31'd0, ctrl_enable_reg};
-        REG_STATUS: read_data = {16'd0, status_low};
+        REG_STATUS: read_data = {status_high, status_low};
         REG_PARAM0: read_data = PARAM0_VALUE;
         REG_PARAM1: read_data = PARAM1_VALUE;
         REG_IRQ_STATUS: read_data = {{(32 - IRQ_BITS) {1'b0}}, irq_status};
@@ -637,6 +738,8 @@ module wtn_csr #(
         REG_CNT_CLEAR: read_data = 32'd0;
         REG_OVF_COUNT: read_data = {{(32 - OVF_CNT_BITS) {1'b0}}, ovf_count};
         REG_VERSION: read_data = {VERSION_MAJOR, VERSION_MINOR};
+        REG_ACL_OVF_COUNT: read_data = {{(32 - ACL_OVF_CNT_BITS) {1'b0}}, acl_ovf_count};
+        REG_PARAM2: read_data = PARAM2_VALUE;
         default: read_mapped = 1'b0;
       endcase
     end

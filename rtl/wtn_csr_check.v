@@ -17,23 +17,30 @@ module wtn_csr_check #(
     clk,
     class_cfg,
     bank_owner,
+    acl_class_cfg,
     check_pass,
-    density_warn
+    density_warn,
+    acl_density_warn
 );
 
   `include "wtn_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BANK_COUNT_BITS = $clog2(NUM_BANKS + 1);
+  localparam ACL_CLASS_BITS = $clog2(NUM_ACL_CLASSES);
+  localparam ACL_MAX_BANKS = 4;
 
   input wire clk;
   input wire [NUM_CLASSES*CC_BITS-1:0] class_cfg;
   input wire [NUM_BANKS*BO_BITS-1:0] bank_owner;
+  input wire [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
   output wire check_pass;
   output wire [NUM_CLASSES-1:0] density_warn;
+  output wire [NUM_ACL_CLASSES-1:0] acl_density_warn;
 
   reg pass_reg;
   reg [NUM_CLASSES-1:0] warn_reg;
+  reg [NUM_ACL_CLASSES-1:0] acl_warn_reg;
 
   // Class fields, widened for comparison against the parameters
   wire [NUM_CLASSES-1:0] class_on;
@@ -52,26 +59,51 @@ module wtn_csr_check #(
     end
   endgenerate
 
-  // Banks owned per class, and banks owned by a disabled class
+  // ACL class fields
+  wire [NUM_ACL_CLASSES-1:0] acl_on;
+
+  generate
+    for (
+        class_index = 0; class_index < NUM_ACL_CLASSES; class_index = class_index + 1
+    ) begin : g_acl_field
+      assign acl_on[class_index] = acl_class_cfg[class_index*ACC_BITS+ACC_ENABLED_BIT];
+    end
+  endgenerate
+
+  // Banks owned per class, and banks owned by a disabled or unknown class
   reg [NUM_CLASSES*BANK_COUNT_BITS-1:0] banks_all;
+  reg [NUM_ACL_CLASSES*BANK_COUNT_BITS-1:0] acl_banks_all;
   reg orphan_bank;
+  reg [BO_BITS-1:0] owner;
   integer bank;
   integer counted;
   always @(*) begin
-    banks_all   = {NUM_CLASSES * BANK_COUNT_BITS{1'b0}};
+    banks_all = {NUM_CLASSES * BANK_COUNT_BITS{1'b0}};
+    acl_banks_all = {NUM_ACL_CLASSES * BANK_COUNT_BITS{1'b0}};
     orphan_bank = 1'b0;
-    for (counted = 0; counted < NUM_CLASSES; counted = counted + 1) begin
-      for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-        if (bank_owner[bank*BO_BITS+BO_BITS-1] && !bank_owner[bank*BO_BITS+BO_ACL_BIT] &&
-            bank_owner[bank*BO_BITS+:CLASS_BITS] == counted[CLASS_BITS-1:0])
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
+      owner = bank_owner[bank*BO_BITS+:BO_BITS];
+      for (counted = 0; counted < NUM_CLASSES; counted = counted + 1) begin
+        if (owner[BO_BITS-1] && !owner[BO_ACL_BIT] &&
+            owner[CLASS_BITS-1:0] == counted[CLASS_BITS-1:0])
           banks_all[counted*BANK_COUNT_BITS+:BANK_COUNT_BITS] =
               banks_all[counted*BANK_COUNT_BITS+:BANK_COUNT_BITS] + 1'b1;
       end
-    end
-    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      if (bank_owner[bank*BO_BITS+BO_BITS-1] &&
-          (bank_owner[bank*BO_BITS+BO_ACL_BIT] || !class_on[bank_owner[bank*BO_BITS+:CLASS_BITS]]))
-        orphan_bank = 1'b1;
+      for (counted = 0; counted < NUM_ACL_CLASSES; counted = counted + 1) begin
+        if (owner[BO_BITS-1] && owner[BO_ACL_BIT] && !owner[BO_ACL_BIT-1] &&
+            owner[ACL_CLASS_BITS-1:0] == counted[ACL_CLASS_BITS-1:0])
+          acl_banks_all[counted*BANK_COUNT_BITS+:BANK_COUNT_BITS] =
+              acl_banks_all[counted*BANK_COUNT_BITS+:BANK_COUNT_BITS] + 1'b1;
+      end
+
+      // Classes 12 to 15 do not exist
+      if (owner[BO_BITS-1]) begin
+        if (!owner[BO_ACL_BIT]) begin
+          if (!class_on[owner[CLASS_BITS-1:0]]) orphan_bank = 1'b1;
+        end else if (owner[BO_ACL_BIT-1] || !acl_on[owner[ACL_CLASS_BITS-1:0]]) begin
+          orphan_bank = 1'b1;
+        end
+      end
     end
   end
 
@@ -126,12 +158,47 @@ module wtn_csr_check #(
     end
   endgenerate
 
+  // Per-ACL-class rules
+  wire [NUM_ACL_CLASSES-1:0] acl_fail;
+  wire [NUM_ACL_CLASSES-1:0] acl_warn;
+
+  generate
+    for (
+        class_index = 0; class_index < NUM_ACL_CLASSES; class_index = class_index + 1
+    ) begin : g_acl_rule
+      wire [ACC_BITS-1:0] cfg = acl_class_cfg[class_index*ACC_BITS+:ACC_BITS];
+      wire is_v6 = cfg[ACC_FAMILY_BIT] == FAMILY_V6;
+      wire [31:0] dst_min = {24'd0, cfg[ACC_DMIN_LSB+:LEN_BITS]};
+      wire [31:0] dst_max = {24'd0, cfg[ACC_DMAX_LSB+:LEN_BITS]};
+      wire [31:0] src_min = {24'd0, cfg[ACC_SMIN_LSB+:LEN_BITS]};
+      wire [31:0] src_max = {24'd0, cfg[ACC_SMAX_LSB+:LEN_BITS]};
+      wire [31:0] family_width = is_v6 ? V6_BITS : V4_BITS;
+      wire [31:0] banks = {
+        {(32 - BANK_COUNT_BITS) {1'b0}}, acl_banks_all[class_index*BANK_COUNT_BITS+:BANK_COUNT_BITS]
+      };
+
+      // An IPv6 rule needs a stored shape: both lengths in the short half, or one side any
+      wire no_shape = is_v6 && dst_min != 0 && src_min != 0 &&
+          (dst_min > V6_HALF || src_min > V6_HALF);
+
+      // The insert keeps the rows of at most four candidate banks
+      assign acl_fail[class_index] = cfg[ACC_ENABLED_BIT] && (
+          dst_min > dst_max || src_min > src_max ||
+          dst_max > family_width || src_max > family_width ||
+          banks == 0 || banks > ACL_MAX_BANKS || no_shape);
+
+      assign acl_warn[class_index] = cfg[ACC_ENABLED_BIT] && banks < ACL_MIN_BANKS;
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    pass_reg <= !(|class_fail) && !orphan_bank;
+    pass_reg <= !(|class_fail) && !(|acl_fail) && !orphan_bank;
     warn_reg <= class_warn;
+    acl_warn_reg <= acl_warn;
   end
 
-  assign check_pass   = pass_reg;
+  assign check_pass = pass_reg;
   assign density_warn = warn_reg;
+  assign acl_density_warn = acl_warn_reg;
 
 endmodule

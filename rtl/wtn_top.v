@@ -112,6 +112,14 @@ module wtn_top #(
   // Configuration and status
   wire [NUM_CLASSES*CC_BITS-1:0] class_cfg;
   wire [NUM_BANKS*BO_BITS-1:0] bank_owner;
+  wire [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*RANGE_CHECKERS*32-1:0] range_cfg;
+  wire [NUM_BANKS-1:0] s7_acl_bank_hit;
+  wire [NUM_BANKS*16-1:0] s7_acl_bank_prio;
+  wire [NUM_BANKS*NH_BITS-1:0] s7_acl_bank_result;
+  wire s7_acl_error;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire enabled;
   wire clear_req;
   wire [31:0] scrub_rate;
@@ -522,15 +530,15 @@ module wtn_top #(
       .s7_rpt_syn        (s7_rpt_syn),
       .s7_corr_count     (s7_corr_count),
       .s7_unc_count      (s7_unc_count),
-      .acl_class_cfg     ({(NUM_ACL_CLASSES * ACC_BITS) {1'b0}}),
+      .acl_class_cfg     (acl_class_cfg),
       .s5_addr           ({ADDR_BITS{1'b0}}),
       .s5_acl_key        ({ACL_KEY_BITS{1'b0}}),
       .s5_sport_hit      ({RANGE_CHECKERS{1'b0}}),
       .s5_dport_hit      ({RANGE_CHECKERS{1'b0}}),
-      .s7_acl_bank_hit   (),
-      .s7_acl_bank_prio  (),
-      .s7_acl_bank_result(),
-      .s7_acl_error      (),
+      .s7_acl_bank_hit   (s7_acl_bank_hit),
+      .s7_acl_bank_prio  (s7_acl_bank_prio),
+      .s7_acl_bank_result(s7_acl_bank_result),
+      .s7_acl_error      (s7_acl_error),
       .s7_mrsp_rows      (s7_mrsp_rows),
       .s7_mrsp_read      (s7_mrsp_read)
   );
@@ -768,6 +776,12 @@ module wtn_top #(
       .s_axil_rresp    (s_axil_rresp),
       .irq             (irq),
       .class_cfg       (class_cfg),
+      .acl_class_cfg   (acl_class_cfg),
+      .range_cfg       (range_cfg),
+      .acl_class_occ   ({(NUM_ACL_CLASSES * OCC_BITS) {1'b0}}),
+      .acl_ovf_count   ({ACL_OVF_CNT_BITS{1'b0}}),
+      .cnt_res_acl_hit (1'b0),
+      .cnt_res_acl_err (1'b0),
       .bank_owner      (bank_owner),
       .enabled         (enabled),
       .clear_req       (clear_req),
@@ -926,7 +940,7 @@ module wtn_top #(
   ) u_del (
       .clk            (clk),
       .rst_n          (rst_n),
-      .acl_class_cfg  ({(NUM_ACL_CLASSES * ACC_BITS) {1'b0}}),
+      .acl_class_cfg  (acl_class_cfg),
       .cmd_acl_key    (cmd_acl_key),
       .cmd_prio       (cmd_prio),
       .cmd_evalid     (cmd_evalid),

@@ -32,6 +32,10 @@ module wtn_csr_chk #(
     s_axil_rready,
     s_axil_rdata,
     s_axil_rresp,
+    class_cfg,
+    bank_owner,
+    acl_class_cfg,
+    range_cfg,
     enabled,
     clear_req,
     fault_pop,
@@ -64,6 +68,10 @@ module wtn_csr_chk #(
   input logic s_axil_rready;
   input logic [31:0] s_axil_rdata;
   input logic [1:0] s_axil_rresp;
+  input logic [NUM_CLASSES*CC_BITS-1:0] class_cfg;
+  input logic [NUM_BANKS*BO_BITS-1:0] bank_owner;
+  input logic [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
+  input logic [2*RANGE_CHECKERS*RANGE_REG_BITS-1:0] range_cfg;
   input logic enabled;
   input logic clear_req;
   input logic fault_pop;
@@ -189,6 +197,27 @@ module wtn_csr_chk #(
 
   a_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) clear_req |=> !clear_req);
+
+  // Class and ownership registers hold while enabled
+  a_layout_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enabled |=> $stable(class_cfg) && $stable(bank_owner) && $stable(acl_class_cfg));
+
+  // A checker changes whole, one register per write, as the write response rises
+  logic [2*RANGE_CHECKERS*RANGE_REG_BITS-1:0] range_before;
+  logic [2*RANGE_CHECKERS-1:0] range_moved;
+  always_ff @(posedge clk) range_before <= range_cfg;
+  always_comb
+    for (int index = 0; index < 2 * RANGE_CHECKERS; index++)
+      range_moved[index] = range_cfg[index*RANGE_REG_BITS+:RANGE_REG_BITS] !=
+          range_before[index*RANGE_REG_BITS+:RANGE_REG_BITS];
+
+  a_range_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> $onehot0(range_moved));
+
+  a_range_at_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && range_moved != 0 |-> s_axil_bvalid && !$past(s_axil_bvalid));
 
   a_pop_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) fault_pop |=> !fault_pop);

@@ -4,6 +4,16 @@ module tb_csr;
   `include "wtn_tb_sizes.svh"
   `include "wtn_defs.vh"
 
+  import "DPI-C" function longint unsigned csr_header_value(
+    input string name,
+    output int found
+  );
+  import "DPI-C" function int unsigned csr_header_array(
+    input string name,
+    input int argument,
+    output int found
+  );
+
   localparam WATCHDOG_CYCLES = 2_000_000;
   localparam SWEEP_CYCLES = 64;
   localparam RESPONSE_DELAY = 7;
@@ -37,6 +47,8 @@ module tb_csr;
 
   logic [NUM_CLASSES*CC_BITS-1:0] class_cfg;
   logic [NUM_BANKS*BO_BITS-1:0] bank_owner;
+  logic [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
+  logic [2*RANGE_CHECKERS*32-1:0] range_cfg;
   logic enabled;
   logic clear_req;
   logic [31:0] scrub_rate;
@@ -48,6 +60,8 @@ module tb_csr;
   logic pipe_empty = 1'b1;
   logic [NUM_CLASSES*OCC_BITS-1:0] class_occ = '0;
   logic [OVF_CNT_BITS-1:0] ovf_count = '0;
+  logic [NUM_ACL_CLASSES*OCC_BITS-1:0] acl_class_occ = '0;
+  logic [ACL_OVF_CNT_BITS-1:0] acl_ovf_count = '0;
   logic fault_valid = 1'b0;
   logic [4:0] fault_bank = '0;
   logic [7:0] fault_way = '0;
@@ -62,6 +76,8 @@ module tb_csr;
   logic cnt_res_push = 1'b0;
   logic cnt_res_hit = 1'b0;
   logic cnt_res_err = 1'b0;
+  logic cnt_res_acl_hit = 1'b0;
+  logic cnt_res_acl_err = 1'b0;
   logic cpl_count_valid = 1'b0;
   logic [3:0] cpl_count_status = '0;
   logic cnt_maint_cmd = 1'b0;
@@ -121,6 +137,8 @@ module tb_csr;
       .irq(irq),
       .class_cfg(class_cfg),
       .bank_owner(bank_owner),
+      .acl_class_cfg(acl_class_cfg),
+      .range_cfg(range_cfg),
       .enabled(enabled),
       .clear_req(clear_req),
       .scrub_rate(scrub_rate),
@@ -131,6 +149,8 @@ module tb_csr;
       .pipe_empty(pipe_empty),
       .class_occ(class_occ),
       .ovf_count(ovf_count),
+      .acl_class_occ(acl_class_occ),
+      .acl_ovf_count(acl_ovf_count),
       .fault_valid(fault_valid),
       .fault_bank(fault_bank),
       .fault_way(fault_way),
@@ -144,6 +164,8 @@ module tb_csr;
       .cnt_res_push(cnt_res_push),
       .cnt_res_hit(cnt_res_hit),
       .cnt_res_err(cnt_res_err),
+      .cnt_res_acl_hit(cnt_res_acl_hit),
+      .cnt_res_acl_err(cnt_res_acl_err),
       .cpl_count_valid(cpl_count_valid),
       .cpl_count_status(cpl_count_status),
       .cnt_maint_cmd(cnt_maint_cmd),
@@ -166,10 +188,10 @@ module tb_csr;
   int unsigned errors = 0;
   int unsigned cycle = 0;
 
-  task automatic fail(input string message);
+  function automatic void fail(input string message);
     errors++;
     $error("%0t: %s", $time, message);
-  endtask
+  endfunction
 
   task automatic expect_equal(input string what, input logic [31:0] got, input logic [31:0] want);
     if (got !== want) fail($sformatf("%s is %h, expected %h", what, got, want));
@@ -379,10 +401,10 @@ module tb_csr;
   bit events_on = 1'b0;
   bit events_all = 1'b0;
   logic [3:0] events_status = '0;
-  longint unsigned counter_model[NUM_COUNTERS];
+  longint unsigned counter_model[NUM_COUNTERS_ACL];
 
   task automatic model_clear();
-    for (int counter = 0; counter < NUM_COUNTERS; counter++) counter_model[counter] = 0;
+    for (int counter = 0; counter < NUM_COUNTERS_ACL; counter++) counter_model[counter] = 0;
   endtask
 
   function automatic void model_add(input int counter, input int unsigned amount);
@@ -404,12 +426,16 @@ module tb_csr;
       model_add(CNT_SCRUB_PASS, cnt_scrub_pass);
       model_add(CNT_REPAIRS, cnt_repair);
       model_add(CNT_STUCK, cnt_stuck);
+      model_add(CNT_ACL_HITS, cnt_res_push && cnt_res_acl_hit);
+      model_add(CNT_ACL_ERR_RESULTS, cnt_res_push && cnt_res_acl_err);
     end
     if (events_all) begin
       cnt_search <= 1'b1;
       cnt_res_push <= 1'b1;
       cnt_res_hit <= 1'b1;
       cnt_res_err <= 1'b1;
+      cnt_res_acl_hit <= 1'b1;
+      cnt_res_acl_err <= 1'b1;
       cpl_count_valid <= 1'b1;
       cpl_count_status <= events_status;
       cnt_maint_cmd <= 1'b1;
@@ -424,6 +450,8 @@ module tb_csr;
       cnt_res_push <= $urandom_range(1);
       cnt_res_hit <= $urandom_range(1);
       cnt_res_err <= $urandom_range(1);
+      cnt_res_acl_hit <= $urandom_range(1);
+      cnt_res_acl_err <= $urandom_range(1);
       cpl_count_valid <= $urandom_range(1);
       cpl_count_status <= 4'($urandom_range(NUM_STATUS - 1));
       cnt_maint_cmd <= $urandom_range(1);
@@ -438,6 +466,8 @@ module tb_csr;
       cnt_res_push <= 1'b0;
       cnt_res_hit <= 1'b0;
       cnt_res_err <= 1'b0;
+      cnt_res_acl_hit <= 1'b0;
+      cnt_res_acl_err <= 1'b0;
       cpl_count_valid <= 1'b0;
       cnt_maint_cmd <= 1'b0;
       cnt_corr <= 8'd0;
@@ -458,8 +488,13 @@ module tb_csr;
   int unsigned tick = 0;
   always @(posedge clk) tick <= tick + 1;
 
+  // range_cfg per cycle
+  bit range_log_on = 1'b0;
+  logic [2*RANGE_CHECKERS*32-1:0] range_log[int unsigned];
+  always @(posedge clk) if (range_log_on) range_log[tick] = range_cfg;
+
   // Counter inputs per cycle, for sums over a stretch of cycles
-  int unsigned amount_log[int unsigned][NUM_COUNTERS];
+  int unsigned amount_log[int unsigned][NUM_COUNTERS_ACL];
 
   function automatic int unsigned event_amount(input int counter);
     if (counter == CNT_SEARCHES) return cnt_search;
@@ -474,13 +509,15 @@ module tb_csr;
     if (counter == CNT_SCRUB_PASS) return cnt_scrub_pass;
     if (counter == CNT_REPAIRS) return cnt_repair;
     if (counter == CNT_STUCK) return cnt_stuck;
+    if (counter == CNT_ACL_HITS) return cnt_res_push && cnt_res_acl_hit;
+    if (counter == CNT_ACL_ERR_RESULTS) return cnt_res_push && cnt_res_acl_err;
     return 0;
   endfunction
 
   bit amount_log_on = 1'b0;
   always @(posedge clk) begin
     if (rst_n && amount_log_on)
-      for (int counter = 0; counter < NUM_COUNTERS; counter++)
+      for (int counter = 0; counter < NUM_COUNTERS_ACL; counter++)
         amount_log[tick][counter] = event_amount(counter);
   end
 
@@ -622,11 +659,23 @@ module tb_csr;
   end
 
   // Class layouts and the reference enable check
+  // Owner numbers 8 to 11 are ACL classes 0 to 3, and 12 to 15 name no class
+  localparam ACL_FIRST_OWNER = 8;
+
   typedef struct {
     int unsigned min_len[NUM_CLASSES];
     int unsigned max_len[NUM_CLASSES];
     int unsigned index_end[NUM_CLASSES];
     bit on[NUM_CLASSES];
+    bit acl_on[NUM_ACL_CLASSES];
+    bit acl_family[NUM_ACL_CLASSES];
+    bit acl_proto[NUM_ACL_CLASSES];
+    bit acl_dport[NUM_ACL_CLASSES];
+    bit acl_sport[NUM_ACL_CLASSES];
+    int unsigned dst_min[NUM_ACL_CLASSES];
+    int unsigned dst_max[NUM_ACL_CLASSES];
+    int unsigned src_min[NUM_ACL_CLASSES];
+    int unsigned src_max[NUM_ACL_CLASSES];
     bit owned[NUM_BANKS];
     int unsigned owner[NUM_BANKS];
   } layout_t;
@@ -665,9 +714,36 @@ module tb_csr;
       if (v6 && hi > V6_BITS / 2 && WAYS < 4) return 1'b0;
       if (banks_of(layout, class_id) == 0) return 1'b0;
     end
-    for (int bank = 0; bank < NUM_BANKS; bank++)
-    if (layout.owned[bank] && !layout.on[layout.owner[bank]]) return 1'b0;
+    for (int acl = 0; acl < NUM_ACL_CLASSES; acl++) begin
+      int unsigned width;
+      int unsigned banks;
+      if (!layout.acl_on[acl]) continue;
+      width = layout.acl_family[acl] ? V6_BITS : V4_BITS;
+      banks = banks_of(layout, ACL_FIRST_OWNER + acl);
+      if (layout.dst_min[acl] > layout.dst_max[acl] || layout.src_min[acl] > layout.src_max[acl])
+        return 1'b0;
+      if (layout.dst_max[acl] > width || layout.src_max[acl] > width) return 1'b0;
+      if (banks == 0 || banks > 4) return 1'b0;
+      if (layout.acl_family[acl] && layout.dst_min[acl] > 0 && layout.src_min[acl] > 0 &&
+          (layout.dst_min[acl] > V6_BITS / 2 || layout.src_min[acl] > V6_BITS / 2))
+        return 1'b0;
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      int unsigned owner;
+      if (!layout.owned[bank]) continue;
+      owner = layout.owner[bank];
+      if (owner < NUM_CLASSES && !layout.on[owner]) return 1'b0;
+      if (owner >= ACL_FIRST_OWNER + NUM_ACL_CLASSES) return 1'b0;
+      if (owner >= ACL_FIRST_OWNER && !layout.acl_on[owner-ACL_FIRST_OWNER]) return 1'b0;
+    end
     return 1'b1;
+  endfunction
+
+  function automatic logic [3:0] reference_acl_warn(input layout_t layout);
+    logic [3:0] warn = 4'd0;
+    for (int acl = 0; acl < NUM_ACL_CLASSES; acl++)
+    warn[acl] = layout.acl_on[acl] && banks_of(layout, ACL_FIRST_OWNER + acl) < 4;
+    return warn;
   endfunction
 
   function automatic logic [7:0] reference_density(input layout_t layout);
@@ -700,11 +776,59 @@ module tb_csr;
       layout.index_end[class_id] = 0;
       layout.on[class_id] = 1'b0;
     end
+    for (int acl = 0; acl < NUM_ACL_CLASSES; acl++) begin
+      layout.acl_on[acl] = 1'b0;
+      layout.acl_family[acl] = 1'b0;
+      layout.acl_proto[acl] = 1'b0;
+      layout.acl_dport[acl] = 1'b0;
+      layout.acl_sport[acl] = 1'b0;
+      layout.dst_min[acl] = 0;
+      layout.dst_max[acl] = 0;
+      layout.src_min[acl] = 0;
+      layout.src_max[acl] = 0;
+    end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       layout.owned[bank] = 1'b0;
       layout.owner[bank] = 0;
     end
     return layout;
+  endfunction
+
+  function automatic void set_acl(inout layout_t layout, input int unsigned acl, input bit family,
+                                  input int unsigned dst_min, input int unsigned dst_max,
+                                  input int unsigned src_min, input int unsigned src_max);
+    layout.acl_on[acl] = 1'b1;
+    layout.acl_family[acl] = family;
+    layout.dst_min[acl] = dst_min;
+    layout.dst_max[acl] = dst_max;
+    layout.src_min[acl] = src_min;
+    layout.src_max[acl] = src_max;
+    layout.acl_proto[acl] = $urandom_range(1);
+    layout.acl_dport[acl] = $urandom_range(1);
+    layout.acl_sport[acl] = $urandom_range(1);
+  endfunction
+
+  // A valid ACL class of a random family and ranges
+  function automatic void random_acl(inout layout_t layout, input int unsigned acl);
+    bit family;
+    int unsigned width;
+    int unsigned dst_min;
+    int unsigned src_min;
+    family = $urandom_range(1);
+    width = family ? V6_BITS : V4_BITS;
+    dst_min = $urandom_range(width);
+    src_min = $urandom_range(width);
+    if (family && dst_min > 0 && src_min > 0 && (dst_min > V6_BITS / 2 || src_min > V6_BITS / 2))
+      case ($urandom_range(2))
+        0: dst_min = 0;
+        1: src_min = 0;
+        default: begin
+          dst_min = $urandom_range(V6_BITS / 2);
+          src_min = $urandom_range(V6_BITS / 2);
+        end
+      endcase
+    set_acl(layout, acl, family, dst_min, $urandom_range(dst_min, width), src_min,
+            $urandom_range(src_min, width));
   endfunction
 
   function automatic void set_class(inout layout_t layout, input int unsigned class_id,
@@ -806,6 +930,12 @@ module tb_csr;
     for (int bank = 0; bank < NUM_BANKS; bank++) free_banks.push_back(bank);
     free_banks.shuffle();
     foreach (enabled_ids[index]) own(layout, free_banks.pop_front(), enabled_ids[index]);
+    for (int acl = 0; acl < NUM_ACL_CLASSES; acl++) begin
+      if (free_banks.size() == 0 || $urandom_range(2) != 0) continue;
+      random_acl(layout, acl);
+      own(layout, free_banks.pop_front(), ACL_FIRST_OWNER + acl);
+      enabled_ids.push_back(ACL_FIRST_OWNER + acl);
+    end
     while (free_banks.size() != 0) begin
       int unsigned bank;
       bank = free_banks.pop_front();
@@ -814,15 +944,23 @@ module tb_csr;
     end
     if ($urandom_range(2) == 0) begin
       int unsigned class_id;
+      int unsigned acl;
       class_id = $urandom_range(NUM_CLASSES - 1);
+      acl = $urandom_range(NUM_ACL_CLASSES - 1);
       case ($urandom_range(
-          4
+          10
       ))
         0: layout.min_len[class_id] = $urandom_range(V6_BITS);
         1: layout.max_len[class_id] = $urandom_range(V6_BITS + 1);
         2: layout.index_end[class_id] = $urandom_range(V6_BITS + 1);
         3: layout.on[class_id] = !layout.on[class_id];
-        default: own(layout, $urandom_range(NUM_BANKS - 1), class_id);
+        4: own(layout, $urandom_range(NUM_BANKS - 1), class_id);
+        5: layout.dst_min[acl] = $urandom_range(V6_BITS + 1);
+        6: layout.src_max[acl] = $urandom_range(V6_BITS + 1);
+        7: layout.acl_on[acl] = !layout.acl_on[acl];
+        8: layout.acl_family[acl] = !layout.acl_family[acl];
+        9: own(layout, $urandom_range(NUM_BANKS - 1), ACL_FIRST_OWNER + $urandom_range(7));
+        default: layout.src_min[acl] = $urandom_range(V6_BITS + 1);
       endcase
     end
     return layout;
@@ -837,26 +975,67 @@ module tb_csr;
                    8'(layout.max_len[class_id]),
                    8'(layout.min_len[class_id])
                    }, OKAY);
+    for (int acl = 0; acl < NUM_ACL_CLASSES; acl++) begin
+      write_expect(12'h180 + 12'(16 * acl), {
+                   layout.acl_on[acl],
+                   27'd0,
+                   layout.acl_sport[acl],
+                   layout.acl_dport[acl],
+                   layout.acl_proto[acl],
+                   layout.acl_family[acl]
+                   }, OKAY);
+      write_expect(12'h188 + 12'(16 * acl), {
+                   8'(layout.src_max[acl]),
+                   8'(layout.src_min[acl]),
+                   8'(layout.dst_max[acl]),
+                   8'(layout.dst_min[acl])
+                   }, OKAY);
+    end
     for (int bank = 0; bank < NUM_BANKS; bank++)
       write_expect(REG_OWNER_BASE + 12'(bank * 4), {
-                   layout.owned[bank], 28'd0, 3'(layout.owner[bank])}, OKAY);
+                   layout.owned[bank], 27'd0, 4'(layout.owner[bank])}, OKAY);
   endtask
+
+  // The ACL class bus as the ACC fields of each class
+  function automatic logic [ACC_BITS-1:0] acl_bus_word(input layout_t layout,
+                                                       input int unsigned acl);
+    logic [ACC_BITS-1:0] word = '0;
+    word[ACC_ENABLED_BIT] = layout.acl_on[acl];
+    word[ACC_FAMILY_BIT] = layout.acl_family[acl];
+    word[ACC_PROTO_BIT] = layout.acl_proto[acl];
+    word[ACC_DPORT_BIT] = layout.acl_dport[acl];
+    word[ACC_SPORT_BIT] = layout.acl_sport[acl];
+    word[ACC_DMIN_LSB+:8] = 8'(layout.dst_min[acl]);
+    word[ACC_DMAX_LSB+:8] = 8'(layout.dst_max[acl]);
+    word[ACC_SMIN_LSB+:8] = 8'(layout.src_min[acl]);
+    word[ACC_SMAX_LSB+:8] = 8'(layout.src_max[acl]);
+    return word;
+  endfunction
 
   int unsigned layouts_passed = 0;
   int unsigned layouts_failed = 0;
   int unsigned layouts_warned = 0;
+  int unsigned layouts_acl = 0;
+  int unsigned layouts_acl_failed = 0;
 
   // Write a layout, enable, and compare with the reference
   task automatic try_layout(input layout_t layout, input string label);
     logic [31:0] value;
     bit pass;
     logic [7:0] density;
+    logic [3:0] acl_warn;
     int unsigned clears_before;
+    bit any_acl;
     pass = reference_pass(layout);
     density = reference_density(layout);
+    acl_warn = reference_acl_warn(layout);
+    any_acl = 1'b0;
+    for (int acl = 0; acl < NUM_ACL_CLASSES; acl++) any_acl |= layout.acl_on[acl];
     if (pass) layouts_passed++;
     else layouts_failed++;
-    if (density != 0) layouts_warned++;
+    if (density != 0 || acl_warn != 0) layouts_warned++;
+    if (any_acl) layouts_acl++;
+    if (any_acl && !pass) layouts_acl_failed++;
     write_expect(REG_CTRL, 32'd0, OKAY);
     write_layout(layout);
     clears_before = clear_requests;
@@ -869,6 +1048,17 @@ module tb_csr;
     if (value[2] != !pass) fail($sformatf("%s: config_error %0d", label, value[2]));
     if (value[15:8] != density)
       fail($sformatf("%s: density_warn %h, expected %h", label, value[15:8], density));
+    if (value[19:16] != acl_warn)
+      fail($sformatf("%s: acl_density_warn %h, expected %h", label, value[19:16], acl_warn));
+    if (value[31:20] != 0) fail($sformatf("%s: STATUS %h has reserved bits set", label, value));
+    for (int acl = 0; acl < NUM_ACL_CLASSES; acl++)
+    if (acl_class_cfg[acl*ACC_BITS+:ACC_BITS] !== acl_bus_word(layout, acl))
+      fail($sformatf("%s: acl_class_cfg of class %0d is %h, expected %h", label, acl,
+                     acl_class_cfg[acl*ACC_BITS+:ACC_BITS], acl_bus_word(layout, acl)));
+    for (int bank = 0; bank < NUM_BANKS; bank++)
+    if (bank_owner[bank*BO_BITS+:BO_BITS] !== {layout.owned[bank], 4'(layout.owner[bank])})
+      fail($sformatf("%s: bank_owner of bank %0d is %h", label, bank,
+                     bank_owner[bank*BO_BITS+:BO_BITS]));
     if (pass) begin
       wait_enabled();
       if (clear_requests != clears_before + 1)
@@ -958,10 +1148,333 @@ module tb_csr;
       add_reg(REG_CLASS_BASE + 12'(16 * class_id + 4), ACC_RO, 0, 0);
     end
     for (int bank = 0; bank < NUM_BANKS; bank++)
-    add_reg(REG_OWNER_BASE + 12'(4 * bank), ACC_RW, 0, 32'h8000_0007);
-    for (int counter = 0; counter < NUM_COUNTERS; counter++)
+    add_reg(REG_OWNER_BASE + 12'(4 * bank), ACC_RW, 0, 32'h8000_000f);
+    for (int counter = 0; counter < 18; counter++)
     add_reg(REG_CNT_BASE + 12'(4 * counter), ACC_RO, 0, 0);
+
+    // ACL registers
+    add_reg(12'h04C, ACC_RO, 0, 0);
+    add_reg(12'h050, ACC_RO, {16'(ACL_OVF_DEPTH), 8'(RANGE_CHECKERS), 8'(ACL_ID_BITS)}, 0);
+    for (int acl = 0; acl < 4; acl++) begin
+      add_reg(12'h180 + 12'(16 * acl), ACC_RW, 0, 32'h8000_000f);
+      add_reg(12'h184 + 12'(16 * acl), ACC_RO, 0, 0);
+      add_reg(12'h188 + 12'(16 * acl), ACC_RW, 0, 32'hffff_ffff);
+    end
+    for (int number = 0; number < RANGE_CHECKERS; number++) begin
+      add_reg(12'h400 + 12'(4 * number), ACC_RW, 32'h0000_ffff, 32'hffff_ffff);
+      add_reg(12'h480 + 12'(4 * number), ACC_RW, 32'h0000_ffff, 32'hffff_ffff);
+    end
   endfunction
+
+  // C register header, looked up by macro name
+  function automatic longint unsigned hdr(input string name);
+    int found;
+    longint unsigned value;
+    value = csr_header_value(name, found);
+    if (found == 0) fail($sformatf("sw/wtn_regs.h has no %s", name));
+    return value;
+  endfunction
+
+  function automatic logic [11:0] hdr_reg(input string name, input int argument);
+    int found;
+    int unsigned value;
+    value = csr_header_array(name, argument, found);
+    if (found == 0) fail($sformatf("sw/wtn_regs.h has no %s(n)", name));
+    return 12'(value);
+  endfunction
+
+  function automatic void check_value(input string name, input longint unsigned want);
+    longint unsigned value;
+    value = hdr(name);
+    if (value != want) fail($sformatf("%s is 0x%0h, expected 0x%0h", name, value, want));
+  endfunction
+
+  // A field as its mask macro, and its shift macro when wider than a bit
+  function automatic void check_field(input string mask_name, input string shift_name,
+                                      input int lsb, input int width);
+    longint unsigned mask;
+    mask = ((64'd1 << width) - 1) << lsb;
+    check_value(mask_name, mask);
+    if (shift_name != "") check_value(shift_name, lsb);
+  endfunction
+
+  function automatic void check_array(input string name, input int argument,
+                                      input int unsigned want);
+    logic [11:0] value;
+    value = hdr_reg(name, argument);
+    if (value != 12'(want))
+      fail($sformatf("%s(%0d) is 0x%03h, expected 0x%03h", name, argument, value, want));
+  endfunction
+
+  string plain_registers[] = '{
+      "WTN_REG_ID",
+      "WTN_REG_CTRL",
+      "WTN_REG_STATUS",
+      "WTN_REG_PARAM0",
+      "WTN_REG_PARAM1",
+      "WTN_REG_IRQ_STATUS",
+      "WTN_REG_IRQ_ENABLE",
+      "WTN_REG_SCRUB_RATE",
+      "WTN_REG_FAULT_STAT",
+      "WTN_REG_FAULT_HEAD",
+      "WTN_REG_FAULT_POP",
+      "WTN_REG_DEF_ADDR",
+      "WTN_REG_DEF_DATA",
+      "WTN_REG_DEF_CMD",
+      "WTN_REG_DEF_STATUS",
+      "WTN_REG_CNT_CLEAR",
+      "WTN_REG_OVF_COUNT",
+      "WTN_REG_VERSION",
+      "WTN_REG_ACL_OVF_COUNT",
+      "WTN_REG_PARAM2"
+  };
+
+  // The header against the register tables of the specification
+  task automatic check_header();
+    check_value("WTN_REG_ACL_OVF_COUNT", 'h04C);
+    check_value("WTN_REG_PARAM2", 'h050);
+    check_value("WTN_REG_VERSION", 'h048);
+    check_value("WTN_VERSION_VALUE", 'h0001_0000);
+    check_value("WTN_NUM_ACL_CLASSES", 4);
+    check_value("WTN_ACL_OWNER_BASE", 8);
+    check_value("WTN_ACL_MIN_BANKS", 4);
+    check_value("WTN_ACL_MAX_BANKS", 4);
+    check_value("WTN_RANGE_RESET", 'h0000_ffff);
+    check_value("WTN_NUM_COUNTERS", 16);
+    check_value("WTN_CNT_ACL_HITS", 16);
+    check_value("WTN_CNT_ACL_ERR_RESULTS", 17);
+    check_value("WTN_NUM_COUNTERS_ACL", 18);
+    check_value("WTN_OP_ACL_INSERT", 7);
+    check_value("WTN_OP_ACL_DELETE", 8);
+    check_value("WTN_OP_ACL_MODIFY", 9);
+    check_value("WTN_OP_FLUSH_ACL", 10);
+    check_value("WTN_SPEC_ANY", 0);
+    check_value("WTN_SPEC_EXACT", 1);
+    check_value("WTN_SPEC_RANGE", 2);
+    check_value("WTN_AOE_BEATS", 7);
+    check_value("WTN_SLOT_TYPE_ACL_V4", 1);
+    check_value("WTN_SLOT_TYPE_ACL_V6_SHORT", 2);
+    check_value("WTN_SLOT_TYPE_ACL_V6_DST", 3);
+    check_value("WTN_SLOT_TYPE_ACL_V6_SRC", 4);
+    check_value("WTN_ADATA_RESULT_SHIFT", 0);
+
+    check_field("WTN_STATUS_DENSITY_MASK", "WTN_STATUS_DENSITY_SHIFT", 8, 8);
+    check_field("WTN_STATUS_ACL_DENSITY_MASK", "WTN_STATUS_ACL_DENSITY_SHIFT", 16, 4);
+    check_field("WTN_PARAM2_ACL_ID_BITS_MASK", "WTN_PARAM2_ACL_ID_BITS_SHIFT", 0, 8);
+    check_field("WTN_PARAM2_RANGE_CHECKERS_MASK", "WTN_PARAM2_RANGE_CHECKERS_SHIFT", 8, 8);
+    check_field("WTN_PARAM2_ACL_OVF_DEPTH_MASK", "WTN_PARAM2_ACL_OVF_DEPTH_SHIFT", 16, 16);
+    check_field("WTN_ACL_CFG_FAMILY", "", 0, 1);
+    check_field("WTN_ACL_CFG_EXACT_PROTO", "", 1, 1);
+    check_field("WTN_ACL_CFG_EXACT_DPORT", "", 2, 1);
+    check_field("WTN_ACL_CFG_EXACT_SPORT", "", 3, 1);
+    check_field("WTN_ACL_CFG_ENABLED", "", 31, 1);
+    check_field("WTN_ACL_LEN_DST_MIN_MASK", "WTN_ACL_LEN_DST_MIN_SHIFT", 0, 8);
+    check_field("WTN_ACL_LEN_DST_MAX_MASK", "WTN_ACL_LEN_DST_MAX_SHIFT", 8, 8);
+    check_field("WTN_ACL_LEN_SRC_MIN_MASK", "WTN_ACL_LEN_SRC_MIN_SHIFT", 16, 8);
+    check_field("WTN_ACL_LEN_SRC_MAX_MASK", "WTN_ACL_LEN_SRC_MAX_SHIFT", 24, 8);
+    check_field("WTN_OWNER_CLASS_MASK", "WTN_OWNER_CLASS_SHIFT", 0, 4);
+    check_field("WTN_OWNER_OWNED", "", 31, 1);
+    check_field("WTN_RANGE_LO_MASK", "WTN_RANGE_LO_SHIFT", 0, 16);
+    check_field("WTN_RANGE_HI_MASK", "WTN_RANGE_HI_SHIFT", 16, 16);
+    check_field("WTN_HDR_TABLE_MASK", "WTN_HDR_TABLE_SHIFT", 32, 16);
+    check_field("WTN_ARULE_DST_LEN_MASK", "WTN_ARULE_DST_LEN_SHIFT", 56, 8);
+    check_field("WTN_ARULE_SRC_LEN_MASK", "WTN_ARULE_SRC_LEN_SHIFT", 48, 8);
+    check_field("WTN_ARULE_PROTO_MASK", "WTN_ARULE_PROTO_SHIFT", 40, 8);
+    check_field("WTN_ARULE_PROTO_KIND_MASK", "WTN_ARULE_PROTO_KIND_SHIFT", 36, 2);
+    check_field("WTN_ARULE_DPORT_KIND_MASK", "WTN_ARULE_DPORT_KIND_SHIFT", 34, 2);
+    check_field("WTN_ARULE_SPORT_KIND_MASK", "WTN_ARULE_SPORT_KIND_SHIFT", 32, 2);
+    check_field("WTN_ARULE_DPORT_MASK", "WTN_ARULE_DPORT_SHIFT", 16, 16);
+    check_field("WTN_ARULE_SPORT_MASK", "WTN_ARULE_SPORT_SHIFT", 0, 16);
+    check_field("WTN_ADATA_PRIO_MASK", "WTN_ADATA_PRIO_SHIFT", 48, 16);
+    check_field("WTN_LOC_OVERFLOW", "", 63, 1);
+    check_field("WTN_LOC_ACL", "", 62, 1);
+    check_field("WTN_AOE_VALID", "", 63, 1);
+    check_field("WTN_AOE_FAMILY", "", 62, 1);
+    check_field("WTN_AOE_TABLE_MASK", "WTN_AOE_TABLE_SHIFT", 32, 16);
+
+    for (int acl = 0; acl < 4; acl++) begin
+      check_array("WTN_REG_ACL_CFG", acl, 'h180 + 16 * acl);
+      check_array("WTN_REG_ACL_OCC", acl, 'h184 + 16 * acl);
+      check_array("WTN_REG_ACL_LEN", acl, 'h188 + 16 * acl);
+      check_array("WTN_OWNER_ACL_CLASS", acl, 8 + acl);
+    end
+    for (int number = 0; number < 32; number++) begin
+      check_array("WTN_REG_SRC_RANGE", number, 'h400 + 4 * number);
+      check_array("WTN_REG_DST_RANGE", number, 'h480 + 4 * number);
+    end
+    for (int counter = 0; counter < 18; counter++)
+    check_array("WTN_REG_COUNTER", counter, 'h300 + 4 * counter);
+    for (int bank = 0; bank < 16; bank++) check_array("WTN_REG_BANK_OWNER", bank, 'h200 + 4 * bank);
+
+    // Every register of the table is named by the header
+    foreach (reg_table[index]) begin
+      logic [11:0] addr;
+      bit named;
+      addr = reg_table[index].addr;
+      named = 1'b0;
+      for (int item = 0; item < 32 && !named; item++)
+      named = addr == hdr_reg("WTN_REG_CLASS_CFG", item % 8) ||
+          addr == hdr_reg("WTN_REG_CLASS_OCC", item % 8) ||
+          addr == hdr_reg("WTN_REG_ACL_CFG", item % 4) ||
+          addr == hdr_reg("WTN_REG_ACL_OCC", item % 4) ||
+          addr == hdr_reg("WTN_REG_ACL_LEN", item % 4) ||
+          addr == hdr_reg("WTN_REG_BANK_OWNER", item % 16) ||
+          addr == hdr_reg("WTN_REG_COUNTER", item % 18) ||
+          addr == hdr_reg("WTN_REG_SRC_RANGE", item) || addr == hdr_reg("WTN_REG_DST_RANGE", item);
+      foreach (plain_registers[item]) if (addr == 12'(hdr(plain_registers[item]))) named = 1'b1;
+      if (!named) fail($sformatf("register %03h has no offset macro in sw/wtn_regs.h", addr));
+    end
+  endtask
+
+
+  // Decoded through the header fields
+  function automatic int unsigned field_of(input logic [31:0] data, input string field);
+    return 32'((64'(data) & hdr({field, "_MASK"})) >> hdr({field, "_SHIFT"}));
+  endfunction
+
+  // ACL layouts that pass, for the cases below to break one rule at a time
+  localparam SPARE_BANK = NUM_BANKS - 1;
+
+  function automatic layout_t acl_base();
+    layout_t layout;
+`ifdef WTN_REDUCED
+    layout = empty_layout();
+    set_acl(layout, 0, 1'b0, 0, V4_BITS, 0, V4_BITS);
+    own(layout, 0, ACL_FIRST_OWNER);
+    own(layout, 1, ACL_FIRST_OWNER);
+`else
+    layout = good_layout();
+    set_acl(layout, 0, 1'b0, 24, 32, 0, 32);
+    for (int bank = 12; bank < 16; bank++) own(layout, bank, ACL_FIRST_OWNER);
+`endif
+    return layout;
+  endfunction
+
+  // The banks of ACL class 0 in acl_base
+  function automatic int unsigned acl_base_first();
+    return NUM_BANKS > 4 ? NUM_BANKS - 4 : 0;
+  endfunction
+
+  task automatic acl_case(input layout_t layout, input string label, input bit want_pass,
+                          input logic [3:0] want_warn);
+    if (reference_pass(layout) != want_pass)
+      fail($sformatf("%s: reference check gives %0d, the case needs %0d", label,
+                     reference_pass(layout), want_pass));
+    if (reference_acl_warn(layout) != want_warn)
+      fail($sformatf("%s: reference warn %h, the case needs %h", label, reference_acl_warn(layout),
+                     want_warn));
+    try_layout(layout, label);
+  endtask
+
+  task automatic acl_enable_cases();
+    layout_t layout;
+    logic [3:0] base_warn;
+    int unsigned first;
+    first = acl_base_first();
+    base_warn = NUM_BANKS >= 16 ? 4'b0000 : 4'b0001;
+
+    layout = acl_base();
+    acl_case(layout, "ACL class on its banks", 1'b1, base_warn);
+
+    // Ranges
+    layout = acl_base();
+    layout.dst_min[0] = V4_BITS / 2 + 1;
+    layout.dst_max[0] = V4_BITS / 2;
+    acl_case(layout, "ACL dst_min above dst_max", 1'b0, base_warn);
+    layout = acl_base();
+    layout.src_min[0] = V4_BITS / 2 + 1;
+    layout.src_max[0] = V4_BITS / 2;
+    acl_case(layout, "ACL src_min above src_max", 1'b0, base_warn);
+    layout = acl_base();
+    layout.dst_min[0] = V4_BITS + 1;
+    layout.dst_max[0] = V4_BITS + 1;
+    acl_case(layout, "IPv4 ACL destination above V4_BITS", 1'b0, base_warn);
+    layout = acl_base();
+    layout.src_min[0] = V4_BITS + 1;
+    layout.src_max[0] = V4_BITS + 1;
+    acl_case(layout, "IPv4 ACL source above V4_BITS", 1'b0, base_warn);
+    layout = acl_base();
+    layout.dst_max[0] = V4_BITS + 1;
+    acl_case(layout, "IPv4 ACL dst_max above V4_BITS", 1'b0, base_warn);
+    layout = acl_base();
+    set_acl(layout, 0, 1'b0, V4_BITS, V4_BITS, V4_BITS, V4_BITS);
+    acl_case(layout, "IPv4 ACL class of host rules only", 1'b1, base_warn);
+
+    // IPv6 ranges and stored shapes
+    layout = acl_base();
+    set_acl(layout, 0, 1'b1, 0, V6_BITS, 0, V6_BITS);
+    acl_case(layout, "IPv6 ACL class of every length", 1'b1, base_warn);
+    layout.dst_max[0] = V6_BITS + 1;
+    acl_case(layout, "IPv6 ACL dst_max above V6_BITS", 1'b0, base_warn);
+    layout.dst_max[0] = V6_BITS;
+    layout.src_max[0] = V6_BITS + 1;
+    acl_case(layout, "IPv6 ACL src_max above V6_BITS", 1'b0, base_warn);
+    layout = acl_base();
+    set_acl(layout, 0, 1'b1, 1, V6_BITS, V6_BITS / 2 + 1, V6_BITS);
+    acl_case(layout, "IPv6 ACL class with no shape (source long)", 1'b0, base_warn);
+    set_acl(layout, 0, 1'b1, V6_BITS / 2 + 1, V6_BITS, 1, V6_BITS);
+    acl_case(layout, "IPv6 ACL class with no shape (destination long)", 1'b0, base_warn);
+    set_acl(layout, 0, 1'b1, V6_BITS / 2, V6_BITS, V6_BITS / 2, V6_BITS);
+    acl_case(layout, "IPv6 ACL class of short shapes", 1'b1, base_warn);
+    set_acl(layout, 0, 1'b1, 0, V6_BITS, V6_BITS, V6_BITS);
+    acl_case(layout, "IPv6 ACL class of source hosts", 1'b1, base_warn);
+    set_acl(layout, 0, 1'b1, V6_BITS, V6_BITS, 0, 0);
+    acl_case(layout, "IPv6 ACL class of destination hosts", 1'b1, base_warn);
+    set_acl(layout, 0, 1'b0, V4_BITS / 2 + 1, V4_BITS, V4_BITS / 2 + 1, V4_BITS);
+    acl_case(layout, "IPv4 ACL class with both minimums past the half", 1'b1, base_warn);
+
+    // Banks
+    layout = acl_base();
+    for (int bank = first; bank < NUM_BANKS; bank++) layout.owned[bank] = 1'b0;
+    acl_case(layout, "ACL class without a bank", 1'b0, 4'b0001);
+    layout = acl_base();
+    for (int count = 1; count < 4 && count < NUM_BANKS; count++) begin
+      for (int bank = first + count; bank < NUM_BANKS; bank++) layout.owned[bank] = 1'b0;
+      acl_case(layout, $sformatf("ACL class on %0d banks", count), 1'b1, 4'b0001);
+      layout = acl_base();
+    end
+`ifndef WTN_REDUCED
+    own(layout, first - 1, ACL_FIRST_OWNER);
+    acl_case(layout, "ACL class on five banks", 1'b0, 4'b0000);
+    layout = acl_base();
+    own(layout, 3, ACL_FIRST_OWNER + 1);
+    own(layout, 4, ACL_FIRST_OWNER + 1);
+    set_acl(layout, 1, 1'b1, 0, 0, 0, 0);
+    acl_case(layout, "route class whose banks went to an ACL class", 1'b0, 4'b0010);
+`endif
+    for (int owner = 12; owner < 16; owner++) begin
+      layout = acl_base();
+      own(layout, SPARE_BANK, owner);
+      acl_case(layout, $sformatf("bank owned by class %0d", owner), 1'b0, 4'b0001);
+      layout.owned[SPARE_BANK] = 1'b0;
+      acl_case(layout, $sformatf("unowned bank naming class %0d", owner), 1'b1, 4'b0001);
+    end
+    layout = acl_base();
+    own(layout, SPARE_BANK, ACL_FIRST_OWNER + 2);
+    layout.dst_min[2] = 1;
+    layout.dst_max[2] = 2;
+    acl_case(layout, "bank owned by a disabled ACL class", 1'b0, 4'b0001);
+
+    // Disabled classes are not checked, and ACL classes may overlap
+    layout = acl_base();
+    layout.dst_min[3] = 200;
+    layout.dst_max[3] = 3;
+    layout.acl_family[3] = 1'b1;
+    acl_case(layout, "disabled ACL class with bad fields", 1'b1, base_warn);
+    layout = acl_base();
+    set_acl(layout, 1, 1'b0, layout.dst_min[0], layout.dst_max[0], layout.src_min[0],
+            layout.src_max[0]);
+    own(layout, SPARE_BANK, ACL_FIRST_OWNER + 1);
+    acl_case(layout, "two ACL classes with one range", 1'b1, 4'b0011);
+    for (int acl = 0; acl < 4; acl++) begin
+      layout = acl_base();
+      for (int bank = first; bank < NUM_BANKS; bank++) layout.owner[bank] = ACL_FIRST_OWNER + acl;
+      layout.acl_on[0] = 1'b0;
+      set_acl(layout, acl, 1'b1, 0, V6_BITS, 0, V6_BITS / 2);
+      acl_case(layout, $sformatf("IPv6 ACL class %0d alone", acl), 1'b1,
+               NUM_BANKS >= 16 ? 4'b0000 : 4'(1 << acl));
+    end
+  endtask
 
   function automatic bit is_mapped(input logic [11:0] addr);
     foreach (reg_table[index]) if (reg_table[index].addr == {addr[11:2], 2'b00}) return 1'b1;
@@ -994,8 +1507,10 @@ module tb_csr;
     logic [1:0] resp;
     layout_t layout;
     build_table();
+    check_header();
     if (FAULT_UNCORR !== fault_kinds[0] || FAULT_STUCK !== fault_kinds[1] ||
-        FAULT_FLUSH !== fault_kinds[2] || CNT_STUCK != 15 || NUM_COUNTERS != 16)
+        FAULT_FLUSH !== fault_kinds[2] || CNT_STUCK != 15 || NUM_COUNTERS != 16 ||
+        CNT_ACL_HITS != 16 || CNT_ACL_ERR_RESULTS != 17 || NUM_COUNTERS_ACL != 18)
       fail("fault kinds or counter numbers differ from the register tables");
     for (int family = 0; family < 2; family++)
     for (int vrf = 0; vrf < VRFS; vrf++) begin
@@ -1008,6 +1523,9 @@ module tb_csr;
     do_reset();
     axil_read(REG_ID, value, resp);
     expect_equal("ID right after reset", value, ID_VALUE);
+    if (range_cfg !== {2 * RANGE_CHECKERS{32'h0000_ffff}})
+      fail($sformatf("range_cfg %h after reset", range_cfg));
+    if (acl_class_cfg !== '0) fail("acl_class_cfg not zero after reset");
 
     // Reset values and access types, with the init sweep still running
     foreach (reg_table[index]) begin
@@ -1057,9 +1575,9 @@ module tb_csr;
     if (scrub_rate != 32'd256) fail("scrub_rate output lost its reset value");
 
     // Unmapped addresses
-    for (int probe = 0; probe < 400; probe++) begin
+    for (int probe = 0; probe < 1100; probe++) begin
       logic [11:0] addr;
-      addr = (probe < 200) ? 12'(probe * 4) : 12'($urandom()) & 12'hffc;
+      addr = (probe < 1024) ? 12'(probe * 4) : 12'($urandom());
       if (is_mapped(addr)) continue;
       axil_read(addr, value, resp);
       if (resp !== DECERR || value !== 32'd0)
@@ -1155,20 +1673,68 @@ module tb_csr;
     sweep_delay = 4;
     if (clear_requests != 3) fail("the pending clear was requested again or lost");
 
-    // Class writes refused while enabled, busy or with the pipe in use
+    // An ACL class write marks the layout changed, and a range number write does not
+    for (int trial = 0; trial < 3; trial++) begin
+      int unsigned clears;
+      write_expect(REG_CTRL, 32'd0, OKAY);
+      case (trial)
+        0: write_expect(hdr_reg("WTN_REG_ACL_CFG", 3), 32'd0, OKAY);
+        1: write_expect(hdr_reg("WTN_REG_ACL_LEN", 1), 32'd0, OKAY);
+        default: begin
+          write_expect(hdr_reg("WTN_REG_SRC_RANGE", 0), 32'h0400_07ff, OKAY);
+          write_expect(hdr_reg("WTN_REG_DST_RANGE", 0), 32'h17d4_1770, OKAY);
+        end
+      endcase
+      clears = clear_requests;
+      write_expect(REG_CTRL, 32'd1, OKAY);
+      wait_enabled();
+      if (clear_requests != clears + (trial < 2))
+        fail($sformatf("%0d clears after an enable following write %0d", clear_requests - clears,
+                       trial));
+    end
+    write_expect(hdr_reg("WTN_REG_SRC_RANGE", 0), 32'h0000_ffff, OKAY);
+    write_expect(hdr_reg("WTN_REG_DST_RANGE", 0), 32'h0000_ffff, OKAY);
+
+    // Class writes refused while enabled, busy or with the pipe in use; the range
+    // checkers are taken in every one of these states
     write_expect(REG_CLASS_BASE + 12'h10, 32'd0, SLVERR);
+    for (int acl = 0; acl < 4; acl++) begin
+      write_expect(hdr_reg("WTN_REG_ACL_CFG", acl), 32'h8000_000f, SLVERR);
+      write_expect(hdr_reg("WTN_REG_ACL_LEN", acl), 32'h2020_1810, SLVERR);
+    end
+    write_expect(hdr_reg("WTN_REG_BANK_OWNER", 0), {1'b1, 27'd0, 4'd8}, SLVERR);
+    write_expect(hdr_reg("WTN_REG_SRC_RANGE", 0), 32'h0050_0010, OKAY);
+    read_expect(hdr_reg("WTN_REG_SRC_RANGE", 0), 32'h0050_0010);
     write_expect(REG_CTRL, 32'd0, OKAY);
     @(negedge clk);
     cmd_busy = 1'b1;
     read_expect(REG_STATUS, {16'd0, reference_density(good_layout()), 8'h01});
     write_expect(REG_CLASS_BASE + 12'h10, 32'd0, SLVERR);
     write_expect(REG_OWNER_BASE, 32'd0, SLVERR);
+    write_expect(hdr_reg("WTN_REG_ACL_CFG", 1), 32'h8000_0001, SLVERR);
+    write_expect(hdr_reg("WTN_REG_ACL_LEN", 3), 32'h0808_0808, SLVERR);
+    write_expect(hdr_reg("WTN_REG_DST_RANGE", RANGE_CHECKERS - 1), 32'h1770_17d4, OKAY);
     @(negedge clk);
     cmd_busy   = 1'b0;
     pipe_empty = 1'b0;
     write_expect(REG_OWNER_BASE, 32'd0, SLVERR);
+    write_expect(hdr_reg("WTN_REG_ACL_LEN", 2), 32'h0000_0100, SLVERR);
+    write_expect(hdr_reg("WTN_REG_SRC_RANGE", RANGE_CHECKERS - 1), 32'h0000_0000, OKAY);
     @(negedge clk);
     pipe_empty = 1'b1;
+    for (int acl = 0; acl < 4; acl++) begin
+      read_expect(hdr_reg("WTN_REG_ACL_CFG", acl), 32'd0);
+      read_expect(hdr_reg("WTN_REG_ACL_LEN", acl), 32'd0);
+    end
+    if (acl_class_cfg !== '0) fail("a refused ACL class write reached acl_class_cfg");
+    read_expect(hdr_reg("WTN_REG_DST_RANGE", RANGE_CHECKERS - 1), 32'h1770_17d4);
+    read_expect(hdr_reg("WTN_REG_SRC_RANGE", RANGE_CHECKERS - 1), 32'h0000_0000);
+    if (range_cfg[(2*RANGE_CHECKERS-1)*32+:32] !== 32'h1770_17d4 ||
+        range_cfg[(RANGE_CHECKERS-1)*32+:32] !== 32'h0000_0000 || range_cfg[0+:32] !== 32'h0050_0010)
+      fail("range_cfg does not hold the number writes made while enabled or busy");
+    write_expect(hdr_reg("WTN_REG_SRC_RANGE", 0), 32'h0000_ffff, OKAY);
+    write_expect(hdr_reg("WTN_REG_SRC_RANGE", RANGE_CHECKERS - 1), 32'h0000_ffff, OKAY);
+    write_expect(hdr_reg("WTN_REG_DST_RANGE", RANGE_CHECKERS - 1), 32'h0000_ffff, OKAY);
     layout = good_layout();
     read_expect(
         REG_CLASS_BASE, {
@@ -1255,6 +1821,8 @@ module tb_csr;
     try_layout(layout, "P above the two-way entry width");
 `endif
 
+    acl_enable_cases();
+
     // Random layouts against the reference check and density rule
     for (int trial = 0; trial < 150; trial++)
     try_layout(random_layout(), $sformatf("random layout %0d", trial));
@@ -1267,10 +1835,10 @@ module tb_csr;
     repeat (3000) @(posedge clk);
     events_on = 1'b0;
     repeat (3) @(posedge clk);
-    for (int counter = 0; counter < NUM_COUNTERS; counter++)
+    for (int counter = 0; counter < NUM_COUNTERS_ACL; counter++)
     read_expect(REG_CNT_BASE + 12'(4 * counter), 32'(counter_model[counter]));
     @(negedge clk);
-    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+    for (int counter = 0; counter < NUM_COUNTERS_ACL; counter++) begin
       dut.counters_reg[counter*COUNTER_BITS+:COUNTER_BITS] = 32'hffff_fff0;
       counter_model[counter] = 32'hffff_fff0;
     end
@@ -1278,7 +1846,7 @@ module tb_csr;
     repeat (600) @(posedge clk);
     events_on = 1'b0;
     repeat (3) @(posedge clk);
-    for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+    for (int counter = 0; counter < NUM_COUNTERS_ACL; counter++) begin
       if (counter_model[counter] != 32'hffff_ffff) fail("saturation never reached in the model");
       read_expect(REG_CNT_BASE + 12'(4 * counter), 32'hffff_ffff);
     end
@@ -1286,7 +1854,7 @@ module tb_csr;
     read_expect(REG_CNT_BASE, 32'hffff_ffff);
     write_expect(REG_CNT_CLEAR, 32'd1, OKAY);
     model_clear();
-    for (int counter = 0; counter < NUM_COUNTERS; counter++)
+    for (int counter = 0; counter < NUM_COUNTERS_ACL; counter++)
     read_expect(REG_CNT_BASE + 12'(4 * counter), 32'd0);
 
     // Occupancy and overflow count follow their inputs
@@ -1296,6 +1864,84 @@ module tb_csr;
     for (int class_id = 0; class_id < NUM_CLASSES; class_id++)
     read_expect(REG_CLASS_BASE + 12'(16 * class_id + 4), class_occ[class_id*OCC_BITS+:OCC_BITS]);
     read_expect(REG_OVF_COUNT, 32'(ovf_count));
+    for (int trial = 0; trial < 3; trial++) begin
+      for (int acl = 0; acl < NUM_ACL_CLASSES; acl++)
+      acl_class_occ[acl*OCC_BITS+:OCC_BITS] = (trial == 0) ? 32'hffff_ffff : $urandom();
+      acl_ovf_count = ACL_OVF_CNT_BITS'((trial == 0) ? ACL_OVF_DEPTH : $urandom_range(ACL_OVF_DEPTH));
+      for (int acl = 0; acl < NUM_ACL_CLASSES; acl++)
+      read_expect(hdr_reg("WTN_REG_ACL_OCC", acl), acl_class_occ[acl*OCC_BITS+:OCC_BITS]);
+      read_expect(12'(hdr("WTN_REG_ACL_OVF_COUNT")), 32'(acl_ovf_count));
+    end
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++)
+    read_expect(REG_CLASS_BASE + 12'(16 * class_id + 4), class_occ[class_id*OCC_BITS+:OCC_BITS]);
+
+    // PARAM2 through the header fields
+    read_reg(12'(hdr("WTN_REG_PARAM2")), value);
+    expect_equal("PARAM2 ACL_ID_BITS", field_of(value, "WTN_PARAM2_ACL_ID_BITS"), ACL_ID_BITS);
+    expect_equal("PARAM2 RANGE_CHECKERS", field_of(value, "WTN_PARAM2_RANGE_CHECKERS"),
+                 RANGE_CHECKERS);
+    expect_equal("PARAM2 ACL_OVF_DEPTH", field_of(value, "WTN_PARAM2_ACL_OVF_DEPTH"), ACL_OVF_DEPTH);
+
+    // Range checkers: one register each on the bus, source pool first
+    begin
+      logic [31:0] bounds[2][RANGE_CHECKERS];
+      logic [2*RANGE_CHECKERS*32-1:0] want_bus;
+      for (int pool = 0; pool < 2; pool++)
+      for (int number = 0; number < RANGE_CHECKERS; number++) begin
+        bounds[pool][number] = $urandom();
+        write_expect(hdr_reg(pool ? "WTN_REG_DST_RANGE" : "WTN_REG_SRC_RANGE", number),
+                     bounds[pool][number], OKAY);
+      end
+      for (int pool = 0; pool < 2; pool++)
+      for (int number = 0; number < RANGE_CHECKERS; number++) begin
+        read_expect(hdr_reg(pool ? "WTN_REG_DST_RANGE" : "WTN_REG_SRC_RANGE", number),
+                    bounds[pool][number]);
+        want_bus[(pool*RANGE_CHECKERS+number)*32+:32] = bounds[pool][number];
+      end
+      if (range_cfg !== want_bus) fail($sformatf("range_cfg %h, expected %h", range_cfg, want_bus));
+    end
+
+    // A number write reaches range_cfg at the end of cycle B - 1, whole, enabled or not
+    begin
+      logic [31:0] old_value;
+      logic [31:0] new_value;
+      logic [31:0] seen;
+      logic [2*RANGE_CHECKERS*32-1:0] old_bus;
+      logic [2*RANGE_CHECKERS*32-1:0] new_bus;
+      int unsigned response;
+      int unsigned read_at;
+      int unsigned word;
+      logic [11:0] addr;
+      for (int trial = 0; trial < 16; trial++) begin
+        if (trial == 8) try_layout(good_layout(), "layout for the number writes");
+        word = $urandom_range(2 * RANGE_CHECKERS - 1);
+        addr = hdr_reg(word >= RANGE_CHECKERS ? "WTN_REG_DST_RANGE" : "WTN_REG_SRC_RANGE",
+                       word % RANGE_CHECKERS);
+        old_bus = range_cfg;
+        old_value = old_bus[word*32+:32];
+        new_value = $urandom();
+        new_bus = old_bus;
+        new_bus[word*32+:32] = new_value;
+        range_log.delete();
+        range_log_on = 1'b1;
+        collide(addr, new_value, addr, trial % 4, seen, response, read_at);
+        repeat (2) @(posedge clk);
+        range_log_on = 1'b0;
+        if (trial >= 8 && !enabled) fail("number trials meant for an enabled engine ran disabled");
+        expect_equal($sformatf("number read %0d cycles into its write", trial % 4), seen,
+                     sees_write(read_at, response, 1'b0) ? new_value : old_value);
+        if (!range_log.exists(response - 1) || !range_log.exists(response))
+          fail("range_cfg log misses the cycles around the write response");
+        else if (range_log[response-1] !== old_bus || range_log[response] !== new_bus)
+          fail($sformatf("range_cfg word %0d is %h in cycle B - 1 and %h in B, expected %h then %h",
+                         word, range_log[response-1][word*32+:32], range_log[response][word*32+:32],
+                         old_value, new_value));
+        foreach (range_log[stamp])
+        if (range_log[stamp] !== old_bus && range_log[stamp] !== new_bus)
+          fail($sformatf("range_cfg in cycle %0d is neither before nor after the write", stamp));
+      end
+      write_expect(REG_CTRL, 32'd0, OKAY);
+    end
 
     // Fault queue registers and pop
     @(negedge clk);
@@ -1488,6 +2134,35 @@ module tb_csr;
         repeat (2) @(posedge clk);
       end
 
+      // acl_density_warn has the same timing, after an ACL_CFG and a BANK_OWNER write
+      for (int offset = 0; offset < 4; offset++) begin
+        collide(hdr_reg("WTN_REG_ACL_CFG", 2), 32'h8000_0000, REG_STATUS, offset, seen, response,
+                read_at);
+        expect_equal($sformatf("STATUS read %0d cycles into an ACL_CFG write", offset),
+                     32'(seen[31:8]),
+                     {20'd0, sees_write(read_at, response, 1'b1) ? 4'b0100 : 4'b0000,
+                      density_before});
+        write_expect(hdr_reg("WTN_REG_ACL_CFG", 2), 32'd0, OKAY);
+        repeat (2) @(posedge clk);
+      end
+`ifndef WTN_REDUCED
+      write_expect(hdr_reg("WTN_REG_ACL_CFG", 2), 32'h8000_0000, OKAY);
+      for (int offset = 0; offset < 4; offset++) begin
+        for (int bank = 12; bank < 15; bank++)
+        write_expect(hdr_reg("WTN_REG_BANK_OWNER", bank), {1'b1, 27'd0, 4'd10}, OKAY);
+        write_expect(hdr_reg("WTN_REG_BANK_OWNER", 15), 32'd0, OKAY);
+        repeat (2) @(posedge clk);
+        collide(hdr_reg("WTN_REG_BANK_OWNER", 15), {1'b1, 27'd0, 4'd10}, REG_STATUS, offset, seen,
+                response, read_at);
+        expect_equal($sformatf("acl_density_warn read %0d cycles into a BANK_OWNER write", offset),
+                     32'(field_of(seen, "WTN_STATUS_ACL_DENSITY")),
+                     sees_write(read_at, response, 1'b1) ? 32'd0 : 32'd4);
+      end
+      write_expect(hdr_reg("WTN_REG_ACL_CFG", 2), 32'd0, OKAY);
+      for (int bank = 12; bank < 16; bank++)
+      write_expect(hdr_reg("WTN_REG_BANK_OWNER", bank), 32'd0, OKAY);
+`endif
+
       // DEF_STATUS.busy follows DEF_CMD like any register
       write_expect(REG_DEF_ADDR, 32'd0, OKAY);
       for (int offset = 0; offset < 4; offset++) begin
@@ -1569,10 +2244,10 @@ module tb_csr;
 
         if (saturated) begin
           @(negedge clk);
-          for (int counter = 0; counter < NUM_COUNTERS; counter++)
+          for (int counter = 0; counter < NUM_COUNTERS_ACL; counter++)
             dut.counters_reg[counter*COUNTER_BITS+:COUNTER_BITS] = 32'hffff_ffff;
         end
-        read_counter = (trial <= NUM_STATUS) ? $urandom_range(NUM_COUNTERS - 1) : CNT_STUCK;
+        read_counter = (trial <= NUM_STATUS) ? $urandom_range(NUM_COUNTERS_ACL - 1) : CNT_STUCK;
         collide(REG_CNT_CLEAR, 32'd1, REG_CNT_BASE + 12'(4 * read_counter), offset, seen, response,
                 read_at);
         if (saturated)
@@ -1586,7 +2261,7 @@ module tb_csr;
                        32'(amount_sum(read_counter,
                                       sees_write(read_at, response, 1'b0) ? response : first,
                                       read_at)));
-        for (int counter = 0; counter < NUM_COUNTERS; counter++) begin
+        for (int counter = 0; counter < NUM_COUNTERS_ACL; counter++) begin
           begin
             bit other_status;
             other_status = counter >= CNT_CMD_STATUS && counter < CNT_CMD_STATUS + NUM_STATUS &&
@@ -1680,6 +2355,15 @@ module tb_csr;
       write_expect(REG_IRQ_ENABLE, 32'h0, OKAY);
     end
 
+    // ACL state to be cleared by the reset below
+    write_expect(hdr_reg("WTN_REG_ACL_CFG", 0), 32'h8000_0003, OKAY);
+    write_expect(hdr_reg("WTN_REG_ACL_LEN", 3), 32'h2020_0810, OKAY);
+    write_expect(hdr_reg("WTN_REG_BANK_OWNER", 0), {1'b1, 27'd0, 4'd9}, OKAY);
+    write_expect(hdr_reg("WTN_REG_SRC_RANGE", 0), 32'h0035_0035, OKAY);
+    write_expect(hdr_reg("WTN_REG_DST_RANGE", RANGE_CHECKERS - 1), 32'h0000_0000, OKAY);
+    if (acl_class_cfg === '0 || range_cfg === {2 * RANGE_CHECKERS{32'h0000_ffff}})
+      fail("ACL registers written before the reset are not on the buses");
+
     // Reset in the middle of a default access and an enable
     write_expect(REG_SCRUB_RATE, 32'd5, OKAY);
     ready_percent = 0;
@@ -1704,14 +2388,24 @@ module tb_csr;
     read_expect(REG_SCRUB_RATE, 32'd256);
     read_expect(REG_CLASS_BASE, 32'd0);
     read_expect(REG_CNT_BASE, 32'd0);
+    read_expect(hdr_reg("WTN_REG_ACL_CFG", 0), 32'd0);
+    read_expect(hdr_reg("WTN_REG_ACL_LEN", 3), 32'd0);
+    read_expect(hdr_reg("WTN_REG_BANK_OWNER", 0), 32'd0);
+    read_expect(hdr_reg("WTN_REG_SRC_RANGE", 0), 32'h0000_ffff);
+    read_expect(hdr_reg("WTN_REG_DST_RANGE", RANGE_CHECKERS - 1), 32'h0000_ffff);
+    if (acl_class_cfg !== '0) fail("acl_class_cfg survived reset");
+    if (range_cfg !== {2 * RANGE_CHECKERS{32'h0000_ffff}}) fail("range_cfg not at its reset value");
     if (enabled || csr_mq_valid) fail("enable or request survived reset");
 
     $display("%0d layouts passed the check, %0d failed, %0d with density warnings", layouts_passed,
              layouts_failed, layouts_warned);
     $display("%0d default reads, %0d default writes, %0d clear requests", def_reads, def_writes,
              clear_requests);
+    $display("%0d layouts with ACL classes, %0d of them failed", layouts_acl, layouts_acl_failed);
     if (layouts_passed < 10 || layouts_failed < 10 || layouts_warned < 10)
       fail("random layouts did not reach both outcomes");
+    if (layouts_acl < 20 || layouts_acl_failed < 10 || layouts_acl - layouts_acl_failed < 10)
+      fail("layouts with ACL classes did not reach both outcomes");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
