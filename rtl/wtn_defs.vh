@@ -43,10 +43,11 @@ localparam [2:0] TYPE_V6S_0 = 3'd2;
 localparam [2:0] TYPE_V6S_1 = 3'd3;
 localparam [2:0] TYPE_V6L_0 = 3'd4;
 
-// Entry widths (class kinds)
+// Entry widths (class kinds); an ACL rule fills a whole set
 localparam [1:0] KIND_V4  = 2'd0;
 localparam [1:0] KIND_V6S = 2'd1;
 localparam [1:0] KIND_V6L = 2'd2;
+localparam [1:0] KIND_ACL = 2'd3;
 
 // Entry payload fields, counted from the most significant payload bit.
 // A one-slot entry's payload is slot[59:0]; a two-way entry's is

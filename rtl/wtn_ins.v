@@ -7,7 +7,9 @@
 // so every route stays visible. A route of several copies is hidden by the
 // pending register from its first copy's exists check until its last copy is
 // in, and is taken out again and spilled to the overflow store if a copy finds
-// no room.
+// no room. An ACL rule takes one ACL_KEY read of its candidate sets and the
+// ACL overflow store, then one whole-row write into the lowest free set or one
+// write into the ACL overflow store.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ins #(
@@ -28,13 +30,17 @@ module wtn_ins #(
     rst_n,
     class_cfg,
     bank_owner,
+    acl_class_cfg,
     ins_start_valid,
     ins_start_ready,
+    cmd_op,
     cmd_family,
     cmd_vrf,
     cmd_len,
     cmd_addr,
     cmd_nh,
+    cmd_acl_key,
+    cmd_prio,
     ins_done_valid,
     ins_done_status,
     ins_mq_valid,
@@ -70,6 +76,7 @@ module wtn_ins #(
   localparam [3:0] STEP_ROLLED = 4'd9;
   localparam [3:0] STEP_SPILL = 4'd10;
   localparam [3:0] STEP_FINISH = 4'd11;
+  localparam [3:0] STEP_ACL_KEY = 4'd12;
 
   localparam [1:0] PICK_FREE = 2'd0;
   localparam [1:0] PICK_EXACT = 2'd1;
@@ -78,14 +85,18 @@ module wtn_ins #(
   input rst_n;
   input [NUM_CLASSES*CC_BITS-1:0] class_cfg;
   input [NUM_BANKS*BO_BITS-1:0] bank_owner;
+  input [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
 
   input ins_start_valid;
   output ins_start_ready;
+  input [3:0] cmd_op;
   input cmd_family;
   input [VRF_BITS-1:0] cmd_vrf;
   input [LEN_BITS-1:0] cmd_len;
   input [ADDR_BITS-1:0] cmd_addr;
   input [NH_BITS-1:0] cmd_nh;
+  input [ACL_KEY_BITS-1:0] cmd_acl_key;
+  input [PRIORITY_BITS-1:0] cmd_prio;
   output ins_done_valid;
   output [3:0] ins_done_status;
 
@@ -105,6 +116,7 @@ module wtn_ins #(
   reg [3:0] status_reg;
   reg pending_reg;
   reg late_exists_reg;
+  reg acl_reg;
 
   // Command and class
   reg family_reg;
@@ -112,6 +124,8 @@ module wtn_ins #(
   reg [LEN_BITS-1:0] len_reg;
   reg [ADDR_BITS-1:0] addr_reg;
   reg [NH_BITS-1:0] nh_reg;
+  reg [ACL_KEY_BITS-1:0] acl_key_reg;
+  reg [PRIORITY_BITS-1:0] prio_reg;
   reg [1:0] kind_reg;
   reg [LEN_BITS-1:0] index_end_reg;
   reg [NUM_BANKS-1:0] scope_reg;
@@ -124,6 +138,7 @@ module wtn_ins #(
   reg ovf_exact_reg;
   reg ovf_free_reg;
   reg [OVF_IDX_BITS-1:0] ovf_free_idx_reg;
+  reg [ACL_OVF_IDX_BITS-1:0] acl_free_idx_reg;
   reg def_valid_reg;
   reg [1:0] def_err_reg;
   reg pick_valid_reg;
@@ -148,6 +163,7 @@ module wtn_ins #(
   reg [WAYS-1:0] mq_old_valid_reg;
   reg mq_evalid_reg;
   reg [OVF_IDX_BITS-1:0] mq_idx_reg;
+  reg [ACL_OVF_IDX_BITS-1:0] mq_acl_idx_reg;
 
   wire start;
   wire decode;
@@ -158,7 +174,9 @@ module wtn_ins #(
   assign ins_done_status = status_reg;
   assign ins_mq_last = mq_last_reg;
   assign ins_mq_data = {
-    {(ACL_OVF_IDX_BITS + PRIORITY_BITS + ACL_KEY_BITS) {1'b0}},
+    mq_acl_idx_reg,
+    prio_reg,
+    acl_key_reg,
     1'b0,
     mq_idx_reg,
     mq_evalid_reg,
@@ -208,6 +226,82 @@ module wtn_ins #(
       .copy_bits (class_copy_bits),
       .spill     (class_spill)
   );
+
+  // Class of the rule
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bank mask is all the insert needs
+  wire acl_found;
+  wire [1:0] acl_class;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_BANKS-1:0] acl_banks;
+
+  wtn_acl_class #(
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
+  ) u_acl_class (
+      .acl_class_cfg(acl_class_cfg),
+      .bank_owner   (bank_owner),
+      .family       (family_reg),
+      .dst_len      (len_reg),
+      .src_len      (acl_key_reg[ACLK_SLEN_LSB+:LEN_BITS]),
+      .proto_kind   (acl_key_reg[ACLK_PKIND_LSB+:ACL_KIND_BITS]),
+      .dport_kind   (acl_key_reg[ACLK_DKIND_LSB+:ACL_KIND_BITS]),
+      .sport_kind   (acl_key_reg[ACLK_SKIND_LSB+:ACL_KIND_BITS]),
+      .found        (acl_found),
+      .acl_class    (acl_class),
+      .bank_mask    (acl_banks)
+  );
+
+  // Row of the rule, every way written with fresh check bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A rule with no stored shape has no class, so it never reaches a row
+  wire [2:0] rule_type;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ROW_DATA_BITS-1:0] rule_data;
+  reg [ROW_BITS-1:0] rule_row;
+  integer rule_way;
+
+  wtn_acl_pack #(
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
+  ) u_acl_pack (
+      .family   (family_reg),
+      .dst      (addr_reg),
+      .dst_len  (len_reg),
+      .acl_key  (acl_key_reg),
+      .prio     (prio_reg),
+      .result   (nh_reg),
+      .rule_type(rule_type),
+      .data     (rule_data)
+  );
+
+  always @* begin
+    for (rule_way = 0; rule_way < WAYS; rule_way = rule_way + 1) begin
+      rule_row[rule_way*SLOT_BITS+:SLOT_BITS] = {
+        {SLOT_CHECK_BITS{1'b0}}, rule_data[rule_way*SLOT_DATA_BITS+:SLOT_DATA_BITS]
+      };
+    end
+  end
 
   // Candidate row with room, or the row holding a copy for rollback
   wire pick_exact_any;
@@ -433,6 +527,7 @@ module wtn_ins #(
   reg [WAYS-1:0] plan_old_valid;
   reg plan_evalid;
   reg [OVF_IDX_BITS-1:0] plan_idx;
+  reg [ACL_OVF_IDX_BITS-1:0] plan_acl_idx;
   reg [3:0] plan_step;
   reg [3:0] plan_status;
   reg [1:0] plan_mode;
@@ -459,6 +554,7 @@ module wtn_ins #(
     plan_old_valid = place_old_valid;
     plan_evalid = 1'b0;
     plan_idx = ovf_free_idx_reg;
+    plan_acl_idx = acl_free_idx_reg;
     plan_step = STEP_FINISH;
     plan_status = status_reg;
     plan_mode = PICK_FREE;
@@ -469,7 +565,11 @@ module wtn_ins #(
     case (step_reg)
       STEP_BEGIN: begin
         plan_last = 1'b0;
-        if (len_reg == {LEN_BITS{1'b0}}) begin
+        if (acl_reg) begin
+          plan_op   = MOP_ACL_KEY;
+          plan_mask = scope_reg;
+          plan_step = STEP_ACL_KEY;
+        end else if (len_reg == {LEN_BITS{1'b0}}) begin
           plan_op   = MOP_DEF_READ;
           plan_step = STEP_DEFAULT;
         end else if (spill_reg) begin
@@ -487,6 +587,24 @@ module wtn_ins #(
         end else begin
           plan_op = MOP_DEF_WRITE;
           plan_evalid = 1'b1;
+        end
+      end
+
+      // A rule that finds no free set spills at once
+      STEP_ACL_KEY: begin
+        if (exists_reg) begin
+          plan_status = ST_EXISTS;
+        end else if (pick_valid_reg) begin
+          plan_op = MOP_WRITE_ROW;
+          plan_row = rule_row;
+          plan_raw = {WAYS{1'b0}};
+          plan_old_valid = {WAYS{1'b0}};
+          plan_status = ST_OK;
+        end else if (ovf_free_reg) begin
+          plan_op = MOP_ACL_OVF_WRITE;
+          plan_evalid = 1'b1;
+        end else begin
+          plan_status = ST_FULL;
         end
       end
 
@@ -645,14 +763,15 @@ module wtn_ins #(
       plan_old_valid = walk_old_valid;
     end
 
-    if ((plan_op == MOP_OVF_WRITE) || (plan_op == MOP_DEF_WRITE)) begin
+    if ((plan_op == MOP_OVF_WRITE) || (plan_op == MOP_DEF_WRITE) ||
+        (plan_op == MOP_ACL_OVF_WRITE)) begin
       plan_status = ST_OK;
     end
   end
 
   // Operation sequence
   wire op_read = (mq_op_reg == MOP_READ_KEY) || (mq_op_reg == MOP_READ_MOVE) ||
-      (mq_op_reg == MOP_DEF_READ);
+      (mq_op_reg == MOP_DEF_READ) || (mq_op_reg == MOP_ACL_KEY);
 
   wtn_eng_seq #(
       .NUM_BANKS     (NUM_BANKS),
@@ -696,10 +815,12 @@ module wtn_ins #(
       step_reg <= STEP_BEGIN;
       pending_reg <= 1'b0;
       late_exists_reg <= 1'b0;
+      acl_reg <= 1'b0;
     end else if (start) begin
       step_reg <= STEP_BEGIN;
       pending_reg <= 1'b0;
       late_exists_reg <= 1'b0;
+      acl_reg <= (cmd_op == OP_ACL_INS);
     end else if (step) begin
       step_reg <= plan_step;
       pending_reg <= plan_pending;
@@ -715,15 +836,17 @@ module wtn_ins #(
       len_reg <= cmd_len;
       addr_reg <= cmd_addr & ~({ADDR_BITS{1'b1}} >> cmd_len);
       nh_reg <= cmd_nh;
+      acl_key_reg <= cmd_acl_key;
+      prio_reg <= cmd_prio;
       copy_reg <= {COPY_BITS{1'b0}};
       status_reg <= ST_OK;
     end
 
     if (decode) begin
-      kind_reg <= class_kind;
+      kind_reg <= acl_reg ? KIND_ACL : class_kind;
       index_end_reg <= class_index_end;
-      scope_reg <= class_banks;
-      copy_bits_reg <= class_copy_bits;
+      scope_reg <= acl_reg ? acl_banks : class_banks;
+      copy_bits_reg <= acl_reg ? {COPY_LOG_BITS{1'b0}} : class_copy_bits;
       spill_reg <= class_spill || !class_found;
     end
 
@@ -744,14 +867,17 @@ module wtn_ins #(
       mq_old_valid_reg <= plan_old_valid;
       mq_evalid_reg <= plan_evalid;
       mq_idx_reg <= plan_idx;
+      mq_acl_idx_reg <= plan_acl_idx;
     end
 
     // Move reads carry no overflow or candidate fields of the route
     if (response && (mq_op_reg != MOP_READ_MOVE)) begin
-      exists_reg <= pick_exact_any || mrsp_data[MR_OVF_HIT_LSB];
+      exists_reg <= pick_exact_any || (acl_reg ? mrsp_data[MR_AOVF_EXACT] :
+          mrsp_data[MR_OVF_HIT_LSB]);
       ovf_exact_reg <= mrsp_data[MR_OVF_HIT_LSB];
-      ovf_free_reg <= mrsp_data[MR_OVF_FREE_LSB];
+      ovf_free_reg <= acl_reg ? mrsp_data[MR_AOVF_FREE] : mrsp_data[MR_OVF_FREE_LSB];
       ovf_free_idx_reg <= mrsp_data[MR_OVF_FIDX_LSB+:OVF_IDX_BITS];
+      acl_free_idx_reg <= mrsp_data[MR_AOVF_FIDX_LSB+:ACL_OVF_IDX_BITS];
       def_valid_reg <= mrsp_data[MR_DEF_VALID];
       def_err_reg <= mrsp_data[MR_DEF_ERR_LSB+:2];
       pick_valid_reg <= pick_valid;

@@ -2,9 +2,10 @@
 //
 // Every bank in scope that was read is a candidate when it has what the mode
 // asks for: a free position of the entry width, an exact-match flag, or a
-// valid entry of the given VRF. We pick one candidate (most free slots first,
-// then the lowest bank) and hand back its row, its set and the way of
-// interest, ready to be registered by the engine.
+// valid entry of the given VRF. An ACL rule needs the whole set free. We pick
+// one candidate (most free slots first, then the lowest bank) and hand back
+// its row, its set and the way of interest, ready to be registered by the
+// engine.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ins_pick #(
@@ -139,6 +140,8 @@ module wtn_ins_pick #(
             start_way[way] = free_way[way] && free_way[(way+1)%WAYS];
           end
         end else if ((kind == KIND_V6L) && (way == 0) && (WAYS >= 4)) begin
+          start_way[way] = &free_way;
+        end else if ((kind == KIND_ACL) && (way == 0)) begin
           start_way[way] = &free_way;
         end
       end

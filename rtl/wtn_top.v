@@ -902,6 +902,10 @@ module wtn_top #(
   ) u_ins (
       .clk            (clk),
       .rst_n          (rst_n),
+      .acl_class_cfg  (acl_class_cfg),
+      .cmd_op         (cmd_op),
+      .cmd_acl_key    (cmd_acl_key),
+      .cmd_prio       (cmd_prio),
       .class_cfg      (class_cfg),
       .bank_owner     (bank_owner),
       .ins_start_valid(ins_start_valid),

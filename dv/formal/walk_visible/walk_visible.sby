@@ -58,6 +58,8 @@ setundef -zero
 
 [files]
 rtl/wtn_defs.vh
+rtl/wtn_acl_class.v
+rtl/wtn_acl_pack.v
 rtl/wtn_ins.v
 rtl/wtn_ins_class.v
 rtl/wtn_ins_pick.v

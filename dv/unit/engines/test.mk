@@ -9,7 +9,7 @@ ENGINES_CFLAGS := --unroll-count 4 -CFLAGS -O0
 
 engines_TOP   := tb_engines
 engines_SRCS  := rtl/wtn_eng_seq.v rtl/wtn_ins_class.v rtl/wtn_ins_pick.v rtl/wtn_ins_walk.v \
-  rtl/wtn_acl_class.v rtl/wtn_ins.v rtl/wtn_del.v dv/checkers/wtn_engine_chk.sv dv/checkers/wtn_flush_chk.sv \
+  rtl/wtn_acl_class.v rtl/wtn_acl_pack.v rtl/wtn_ins.v rtl/wtn_del.v dv/checkers/wtn_engine_chk.sv dv/checkers/wtn_flush_chk.sv \
   dv/unit/engines/tb_engines.sv
 engines_FLAGS := -DWTN_REDUCED $(ENGINES_CFLAGS)
 engines_ARGS  :=

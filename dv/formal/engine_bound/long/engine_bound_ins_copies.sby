@@ -16,7 +16,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . wtn_eng_seq.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_ins.v engine_bound_ins_harness.sv -G PROPERTIES=4 --top engine_bound_ins_harness
+read_slang -I . wtn_eng_seq.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_acl_class.v wtn_acl_pack.v wtn_ins.v engine_bound_ins_harness.sv -G PROPERTIES=4 --top engine_bound_ins_harness
 prep -flatten -top engine_bound_ins_harness
 cutpoint w:u_ins.u_walk.lfsr_reg w:u_ins.u_walk.stack_bank_reg w:u_ins.u_walk.stack_set_reg w:u_ins.u_walk.stack_way_reg
 memory_map
@@ -32,6 +32,8 @@ rtl/wtn_eng_seq.v
 rtl/wtn_ins_class.v
 rtl/wtn_ins_pick.v
 rtl/wtn_ins_walk.v
+rtl/wtn_acl_class.v
+rtl/wtn_acl_pack.v
 rtl/wtn_ins.v
 dv/formal/engine_bound/engine_bound_ins_harness.sv
 dv/formal/engine_bound/engine_bound_env.vh
