@@ -1,13 +1,13 @@
-// Per-bank set address and per-class search tag
+// Per-bank set address, per-class search tag and range checker hits
 //
-// The four classes of the slot's family are worked on in four lanes. In cycle 1
-// each lane cuts its index field out of the address, left aligns the rest as the
-// compacted tag and works out how many leading tag bits are fixed. In cycle 2
-// each lane folds its fixed tag with the VRF, and every bank XORs the index of
-// its owning lane with its own skew matrix times that fold. Maintenance slots
-// that name their sets bypass the key and use the given sets. A move read gives
-// a resident entry's bank, set and stored tag instead of an address, and reads
-// that entry's rows in the other banks of its class.
+// Route banks work in four lanes, one per class of the slot's family. Cycle 1
+// cuts each lane's index and compacted tag out of the address, and cycle 2
+// folds the fixed tag with the VRF and skews it for every bank. A bank of an
+// ACL class takes instead the set that cycle 1 hashes from the ACL material
+// masked by its owner, and cycle 1 also checks both ports against every range
+// checker. Slots that name their sets use them as given, and a move read
+// recomputes a resident entry's rows in the other banks of its class from its
+// bank, set and stored tag.
 
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
@@ -36,12 +36,17 @@ module wtn_key #(
     s1_mask,
     s1_sets,
     s1_enabled,
+    s1_acl_key,
     class_cfg,
     bank_owner,
+    acl_class_cfg,
+    range_cfg,
     s3_en,
     s3_we,
     s3_set,
-    s3_class_tag
+    s3_class_tag,
+    s3_sport_hit,
+    s3_dport_hit
 );
 
   `include "wtn_defs.vh"
@@ -54,6 +59,17 @@ module wtn_key #(
   localparam [LEN_BITS-1:0] INDEX_WIDTH = SET_BITS[LEN_BITS-1:0];
   localparam [LEN_BITS-1:0] HALF_LEN = V6_HALF[LEN_BITS-1:0];
   localparam [ADDR_BITS-1:0] V4_ADDR_MASK = {{V4_BITS{1'b1}}, {(ADDR_BITS - V4_BITS) {1'b0}}};
+  localparam POOL_BITS = RANGE_CHECKERS * RANGE_REG_BITS;
+
+  // Owner fields that shape the ACL material, with the enabled bit standing
+  // for "owned by an enabled ACL class"
+  localparam [ACC_BITS-1:0] ACC_COPY_MASK =
+      ({{(ACC_BITS - LEN_BITS) {1'b0}}, {LEN_BITS{1'b1}}} << ACC_DMIN_LSB) |
+      ({{(ACC_BITS - LEN_BITS) {1'b0}}, {LEN_BITS{1'b1}}} << ACC_SMIN_LSB) |
+      ({{(ACC_BITS - 1) {1'b0}}, 1'b1} << ACC_SPORT_BIT) |
+      ({{(ACC_BITS - 1) {1'b0}}, 1'b1} << ACC_DPORT_BIT) |
+      ({{(ACC_BITS - 1) {1'b0}}, 1'b1} << ACC_PROTO_BIT) |
+      ({{(ACC_BITS - 1) {1'b0}}, 1'b1} << ACC_FAMILY_BIT);
 
   input clk;
   input rst_n;
@@ -66,12 +82,17 @@ module wtn_key #(
   input [NUM_BANKS-1:0] s1_mask;
   input [NUM_BANKS*SET_BITS-1:0] s1_sets;
   input s1_enabled;
+  input [ACL_KEY_BITS-1:0] s1_acl_key;
   input [NUM_CLASSES*CC_BITS-1:0] class_cfg;
   input [NUM_BANKS*BO_BITS-1:0] bank_owner;
+  input [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
+  input [2*POOL_BITS-1:0] range_cfg;
   output reg [NUM_BANKS-1:0] s3_en;
   output reg [NUM_BANKS-1:0] s3_we;
   output reg [NUM_BANKS*SET_BITS-1:0] s3_set;
   output reg [LANES*TAG_BITS-1:0] s3_class_tag;
+  output reg [RANGE_CHECKERS-1:0] s3_sport_hit;
+  output reg [RANGE_CHECKERS-1:0] s3_dport_hit;
 
   // Slot kind
   wire key_slot = s1_valid && ((s1_search && s1_enabled) || (!s1_search && s1_op == MOP_READ_KEY));
@@ -80,9 +101,83 @@ module wtn_key #(
   wire read_sets = op_slot && (s1_op == MOP_READ_SETS);
   wire write_row = op_slot && (s1_op == MOP_WRITE_ROW);
   wire init_row = op_slot && (s1_op == MOP_INIT_ROW);
+  wire acl_search = s1_valid && s1_search && s1_enabled;
+  wire acl_key_slot = op_slot && (s1_op == MOP_ACL_KEY);
 
   // IPv4 addresses only use their top V4_BITS bits
   wire [ADDR_BITS-1:0] address = s1_family ? s1_addr : (s1_addr & V4_ADDR_MASK);
+  wire [ADDR_BITS-1:0] source_field = s1_acl_key[ACLK_SRC_LSB+:V6_BITS];
+  wire [ADDR_BITS-1:0] source = s1_family ? source_field : (source_field & V4_ADDR_MASK);
+
+  // ACL material
+  wire [ACL_MAT_BITS-1:0] material;
+
+  assign material[ACLM_TABLE_LSB+:ACL_ID_BITS] = s1_acl_key[ACLK_TABLE_LSB+:ACL_ID_BITS];
+  assign material[ACLM_DST_LSB+:V6_BITS] = address;
+  assign material[ACLM_SRC_LSB+:V6_BITS] = source;
+  assign material[ACLM_PROTO_LSB+:ACL_PROTO_BITS] = s1_acl_key[ACLK_PROTO_LSB+:ACL_PROTO_BITS];
+  assign material[ACLM_DPORT_LSB+:ACL_PORT_BITS] = s1_acl_key[ACLK_DPORT_LSB+:ACL_PORT_BITS];
+  assign material[ACLM_SPORT_LSB+:ACL_PORT_BITS] = s1_acl_key[ACLK_SPORT_LSB+:ACL_PORT_BITS];
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Lengths, kinds and l4_valid only matter to the compares
+  wire unused_acl_key = ^{
+    s1_acl_key[ACLK_L4_BIT],
+    s1_acl_key[ACLK_SKIND_LSB+:3*ACL_KIND_BITS],
+    s1_acl_key[ACLK_SLEN_LSB+:LEN_BITS]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Range checkers, source pool first
+  wire [RANGE_CHECKERS-1:0] sport_hit;
+  wire [RANGE_CHECKERS-1:0] dport_hit;
+  reg [RANGE_CHECKERS-1:0] s2_sport_hit;
+  reg [RANGE_CHECKERS-1:0] s2_dport_hit;
+
+  wtn_acl_range #(
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
+  ) u_sport_range (
+      .port     (s1_acl_key[ACLK_SPORT_LSB+:ACL_PORT_BITS]),
+      .range_cfg(range_cfg[0+:POOL_BITS]),
+      .hit      (sport_hit)
+  );
+
+  wtn_acl_range #(
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
+  ) u_dport_range (
+      .port     (s1_acl_key[ACLK_DPORT_LSB+:ACL_PORT_BITS]),
+      .range_cfg(range_cfg[POOL_BITS+:POOL_BITS]),
+      .hit      (dport_hit)
+  );
+
+  always @(posedge clk) begin
+    s2_sport_hit <= sport_hit;
+    s2_dport_hit <= dport_hit;
+    s3_sport_hit <= s2_sport_hit;
+    s3_dport_hit <= s2_dport_hit;
+  end
 
   // Cycle 1, per lane
   reg [LANES*SET_BITS-1:0] s2_index;
@@ -159,6 +254,12 @@ module wtn_key #(
   reg [NUM_BANKS-1:0] s2_victim;
   reg [NUM_BANKS*LANE_BITS-1:0] s2_lane;
   reg [NUM_BANKS*SET_BITS-1:0] s2_given_set;
+  reg [NUM_BANKS-1:0] s2_acl;
+  reg [NUM_BANKS*SET_BITS-1:0] s2_acl_set;
+
+  // ACL class registers only change while the engine is disabled and idle, so
+  // the copy's extra cycle is never seen by a slot
+  reg [NUM_BANKS*ACC_BITS-1:0] acl_owner_reg;
 
   genvar bank;
   generate
@@ -171,12 +272,67 @@ module wtn_key #(
       wire move_bank = move_slot && owned && (owner[CLASS_BITS-1:0] == move_class);
       wire given_bank = (read_sets || write_row) && s1_mask[bank];
 
+      // Owner copy
+      wire [ACC_BITS-1:0] owner_acl = acl_class_cfg[owner[1:0]*ACC_BITS+:ACC_BITS];
+      wire owner_enabled = owner[BO_BITS-1] && owner[BO_ACL_BIT] && !owner[BO_ACL_BIT-1] &&
+          owner_acl[ACC_ENABLED_BIT];
+
+      always @(posedge clk) begin
+        acl_owner_reg[bank*ACC_BITS+:ACC_BITS] <= (owner_acl & ACC_COPY_MASK) |
+            ({{(ACC_BITS - 1) {1'b0}}, owner_enabled} << ACC_ENABLED_BIT);
+      end
+
+      // ACL set
+      wire [ACC_BITS-1:0] acl_class = acl_owner_reg[bank*ACC_BITS+:ACC_BITS];
+      wire acl_bank = (acl_search && acl_class[ACC_ENABLED_BIT] &&
+          (acl_class[ACC_FAMILY_BIT] == s1_family)) || (acl_key_slot && s1_mask[bank]);
+      wire [ACL_MAT_BITS-1:0] acl_material;
+      wire [SET_BITS-1:0] acl_hash;
+
+      wtn_acl_mask #(
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
+      ) u_acl_mask (
+          .material (material),
+          .acl_class(acl_class),
+          .masked   (acl_material)
+      );
+
+      wtn_acl_hash #(
+          .NUM_BANKS     (NUM_BANKS),
+          .SET_BITS      (SET_BITS),
+          .WAYS          (WAYS),
+          .V4_BITS       (V4_BITS),
+          .V6_BITS       (V6_BITS),
+          .VRF_BITS      (VRF_BITS),
+          .NH_BITS       (NH_BITS),
+          .OVF_DEPTH     (OVF_DEPTH),
+          .REPAIR_DEPTH  (REPAIR_DEPTH),
+          .ACL_ID_BITS   (ACL_ID_BITS),
+          .RANGE_CHECKERS(RANGE_CHECKERS),
+          .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+          .BANK          (bank)
+      ) u_acl_hash (
+          .material(acl_material),
+          .hash    (acl_hash)
+      );
+
       always @(posedge clk) begin
         if (!rst_n) begin
           s2_en[bank] <= 1'b0;
           s2_we[bank] <= 1'b0;
         end else begin
-          s2_en[bank] <= key_bank || move_bank || given_bank || init_row;
+          s2_en[bank] <= key_bank || move_bank || given_bank || init_row || acl_bank;
           s2_we[bank] <= (write_row && s1_mask[bank]) || init_row;
         end
       end
@@ -185,6 +341,8 @@ module wtn_key #(
         s2_key[bank] <= key_bank;
         s2_move[bank] <= move_bank;
         s2_victim[bank] <= move_slot && s1_mask[bank];
+        s2_acl[bank] <= acl_bank;
+        s2_acl_set[bank*SET_BITS+:SET_BITS] <= acl_hash;
         s2_lane[bank*LANE_BITS+:LANE_BITS] <= owner[LANE_BITS-1:0];
         s2_given_set[bank*SET_BITS+:SET_BITS] <=
             init_row ? s1_sets[0+:SET_BITS] : s1_sets[bank*SET_BITS+:SET_BITS];
@@ -296,6 +454,8 @@ module wtn_key #(
           s3_set[bank*SET_BITS+:SET_BITS] <= lane_index ^ hash;
         end else if (s2_move[bank]) begin
           s3_set[bank*SET_BITS+:SET_BITS] <= move_index ^ hash;
+        end else if (s2_acl[bank]) begin
+          s3_set[bank*SET_BITS+:SET_BITS] <= s2_acl_set[bank*SET_BITS+:SET_BITS];
         end else begin
           s3_set[bank*SET_BITS+:SET_BITS] <= s2_given_set[bank*SET_BITS+:SET_BITS];
         end

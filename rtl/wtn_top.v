@@ -115,6 +115,8 @@ module wtn_top #(
   wire [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*RANGE_CHECKERS*32-1:0] range_cfg;
+  wire [RANGE_CHECKERS-1:0] s3_sport_hit;
+  wire [RANGE_CHECKERS-1:0] s3_dport_hit;
   wire [NUM_BANKS-1:0] s7_acl_bank_hit;
   wire [NUM_BANKS*16-1:0] s7_acl_bank_prio;
   wire [NUM_BANKS*NH_BITS-1:0] s7_acl_bank_result;
@@ -420,23 +422,28 @@ module wtn_top #(
       .RANGE_CHECKERS(RANGE_CHECKERS),
       .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_key (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s1_valid    (s1_valid),
-      .s1_search   (s1_search),
-      .s1_op       (s1_op),
-      .s1_family   (s1_family),
-      .s1_vrf      (s1_vrf),
-      .s1_addr     (s1_addr),
-      .s1_mask     (s1_mask),
-      .s1_sets     (s1_sets),
-      .s1_enabled  (s1_enabled),
-      .class_cfg   (class_cfg),
-      .bank_owner  (bank_owner),
-      .s3_en       (s3_en),
-      .s3_we       (s3_we),
-      .s3_set      (s3_set),
-      .s3_class_tag(s3_class_tag)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s1_valid     (s1_valid),
+      .s1_search    (s1_search),
+      .s1_op        (s1_op),
+      .s1_family    (s1_family),
+      .s1_vrf       (s1_vrf),
+      .s1_addr      (s1_addr),
+      .s1_mask      (s1_mask),
+      .s1_sets      (s1_sets),
+      .s1_enabled   (s1_enabled),
+      .class_cfg    (class_cfg),
+      .bank_owner   (bank_owner),
+      .s3_en        (s3_en),
+      .s3_we        (s3_we),
+      .s3_set       (s3_set),
+      .s1_acl_key   ({ACL_KEY_BITS{1'b0}}),
+      .acl_class_cfg(acl_class_cfg),
+      .range_cfg    (range_cfg),
+      .s3_sport_hit (s3_sport_hit),
+      .s3_dport_hit (s3_dport_hit),
+      .s3_class_tag (s3_class_tag)
   );
 
   // Banks

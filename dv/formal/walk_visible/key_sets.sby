@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -I . wtn_key.v wtn_skew.v key_sets_harness.sv --top key_sets_harness
+read_slang -I . wtn_acl_mask.v wtn_acl_range.v wtn_acl_hash.v wtn_key.v wtn_skew.v key_sets_harness.sv --top key_sets_harness
 prep -top key_sets_harness
 opt -fast
 techmap
@@ -25,6 +25,9 @@ setundef -anyseq
 
 [files]
 rtl/wtn_defs.vh
+rtl/wtn_acl_mask.v
+rtl/wtn_acl_range.v
+rtl/wtn_acl_hash.v
 rtl/wtn_key.v
 rtl/wtn_skew.v
 dv/formal/walk_visible/walk_visible_skew.vh

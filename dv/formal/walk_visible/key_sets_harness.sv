@@ -21,7 +21,10 @@ module key_sets_harness #(
     s1_vrf,
     s1_addr,
     s1_mask,
-    s1_sets
+    s1_sets,
+    s1_acl_key,
+    acl_class_cfg,
+    range_cfg
 );
 
   `include "wtn_defs.vh"
@@ -44,6 +47,11 @@ module key_sets_harness #(
   input [ADDR_BITS-1:0] s1_addr;
   input [NUM_BANKS-1:0] s1_mask;
   input [SETS_BITS-1:0] s1_sets;
+  // The ACL side is left free: no bank is owned by an ACL class and no slot
+  // is a search or an ACL_KEY, so none of it may reach the route sets
+  input [ACL_KEY_BITS-1:0] s1_acl_key;
+  input [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
+  input [2*RANGE_CHECKERS*RANGE_REG_BITS-1:0] range_cfg;
 
   reg init = 1'b1;
   reg [1:0] started = 2'd0;
@@ -101,6 +109,8 @@ module key_sets_harness #(
   wire [SETS_BITS-1:0] s3_set;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [FAMILY_CLASSES*TAG_BITS-1:0] s3_class_tag;
+  wire [RANGE_CHECKERS-1:0] s3_sport_hit;
+  wire [RANGE_CHECKERS-1:0] s3_dport_hit;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wtn_key #(
@@ -128,12 +138,17 @@ module key_sets_harness #(
       .s1_mask     (s1_mask),
       .s1_sets     (s1_sets),
       .s1_enabled  (1'b1),
+      .s1_acl_key  (s1_acl_key),
       .class_cfg   (class_cfg),
       .bank_owner  (bank_owner),
+      .acl_class_cfg(acl_class_cfg),
+      .range_cfg   (range_cfg),
       .s3_en       (s3_en),
       .s3_we       (s3_we),
       .s3_set      (s3_set),
-      .s3_class_tag(s3_class_tag)
+      .s3_class_tag(s3_class_tag),
+      .s3_sport_hit(s3_sport_hit),
+      .s3_dport_hit(s3_dport_hit)
   );
 
   // Expected rows, worked out in cycle 1 and carried to cycle 3: the prefix's
