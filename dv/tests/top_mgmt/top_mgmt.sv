@@ -98,8 +98,8 @@ module top_mgmt;
   endtask
 
   task automatic access_rules();
-    logic [11:0] unmapped[10] = '{12'h02C, 12'h04C, 12'h0FC, 12'h108, 12'h10C, 12'h180, 12'h2FC,
-                                  12'h3FC, 12'h400, 12'hFFC};
+    logic [11:0] unmapped[14] = '{12'h02C, 12'h054, 12'h0FC, 12'h108, 12'h10C, 12'h18C, 12'h1C0,
+                                  12'h2FC, 12'h348, 12'h3FC, 12'h440, 12'h4C0, 12'h500, 12'hFFC};
     foreach (unmapped[i]) begin
       expect_read_resp(unmapped[i], DECERR);
       expect_write(unmapped[i], 32'h1, DECERR);

@@ -15,7 +15,7 @@ module tb_regs #(
 );
 
   import "DPI-C" function int wtn_header_has(input string name);
-  import "DPI-C" function int unsigned wtn_header_value(input string name);
+  import "DPI-C" function longint unsigned wtn_header_value(input string name);
   import "DPI-C" function int unsigned wtn_header_array(
     input string name,
     input int argument
@@ -24,11 +24,17 @@ module tb_regs #(
   // Figures from the interface specification
   localparam SPEC_CLASSES = 8;
   localparam SPEC_BANKS = 16;
-  localparam SPEC_COUNTERS = 16;
+  localparam SPEC_ROUTE_COUNTERS = 16;
+  localparam SPEC_COUNTERS = 18;
   localparam SPEC_LATENCY = 12;
+  localparam SPEC_ACL_CLASSES = 4;
+  localparam SPEC_ACL_OWNER_BASE = 8;
+  localparam SPEC_RANGE_CHECKERS = 16;
   localparam [31:0] SPEC_ID = 32'h5754_4E01;
+  // VERSION moves to 1.1 when ACL classification is complete
   localparam [31:0] SPEC_VERSION = 32'h0001_0000;
   localparam [31:0] SPEC_SCRUB_RATE = 256;
+  localparam [31:0] SPEC_RANGE_RESET = 32'h0000_FFFF;
   localparam SPEC_FAULT_UNCORR = 0;
   localparam SPEC_FAULT_STUCK = 1;
   localparam SPEC_FAULT_FLUSH = 2;
@@ -230,10 +236,10 @@ module tb_regs #(
   endtask
 
   // Header look-ups; a name the header lacks is an error
-  function automatic int unsigned header(input string name);
+  function automatic longint unsigned header(input string name);
     if (wtn_header_has(name) == 0) begin
       fail($sformatf("the header has no %s", name));
-      return 32'hffff_ffff;
+      return '1;
     end
     return wtn_header_value(name);
   endfunction
@@ -287,12 +293,12 @@ module tb_regs #(
 
   // STATUS after the init sweep reads init_done and idle. WO registers have
   // no readable field, so they read 0.
-  function automatic void build_registers(input int banks);
+  function automatic void build_registers(input int banks, input int checkers);
     logic [31:0] nh_field;
     nh_field = (32'd1 << NH_BITS) - 1;
     add("ID", "WTN_REG_ID", -1, 12'h000, ACCESS_RO, SPEC_ID, 32'hffff_ffff);
     add("CTRL", "WTN_REG_CTRL", -1, 12'h004, ACCESS_RW, 0, 32'h0000_0001);
-    add("STATUS", "WTN_REG_STATUS", -1, 12'h008, ACCESS_RO, 32'h0000_0003, 32'h0000_ff1f);
+    add("STATUS", "WTN_REG_STATUS", -1, 12'h008, ACCESS_RO, 32'h0000_0003, 32'h000f_ff1f);
     add("PARAM0", "WTN_REG_PARAM0", -1, 12'h00C, ACCESS_RO, {
         8'(VRF_BITS), 8'(WAYS), 8'(SET_BITS), 8'(NUM_BANKS)}, 32'hffff_ffff);
     add("PARAM1", "WTN_REG_PARAM1", -1, 12'h010, ACCESS_RO, {
@@ -310,20 +316,50 @@ module tb_regs #(
     add("CNT_CLEAR", "WTN_REG_CNT_CLEAR", -1, 12'h040, ACCESS_WO, 0, 0);
     add("OVF_COUNT", "WTN_REG_OVF_COUNT", -1, 12'h044, ACCESS_RO, 0, 32'hffff_ffff);
     add("VERSION", "WTN_REG_VERSION", -1, 12'h048, ACCESS_RO, SPEC_VERSION, 32'hffff_ffff);
+    add("ACL_OVF_COUNT", "WTN_REG_ACL_OVF_COUNT", -1, 12'h04C, ACCESS_RO, 0, 32'hffff_ffff);
+    add("PARAM2", "WTN_REG_PARAM2", -1, 12'h050, ACCESS_RO, {
+        16'(ACL_OVF_DEPTH), 8'(RANGE_CHECKERS), 8'(ACL_ID_BITS)}, 32'hffff_ffff);
     for (int c = 0; c < SPEC_CLASSES; c++) begin
       add($sformatf("CLASS_CFG %0d", c), "WTN_REG_CLASS_CFG", c, 12'(12'h100 + 16 * c), ACCESS_RW,
           0, 32'h80ff_ffff);
       add($sformatf("CLASS_OCC %0d", c), "WTN_REG_CLASS_OCC", c, 12'(12'h104 + 16 * c), ACCESS_RO,
           0, 32'hffff_ffff);
     end
+    for (int a = 0; a < SPEC_ACL_CLASSES; a++) begin
+      add($sformatf("ACL_CFG %0d", a), "WTN_REG_ACL_CFG", a, 12'(12'h180 + 16 * a), ACCESS_RW, 0,
+          32'h8000_000f);
+      add($sformatf("ACL_OCC %0d", a), "WTN_REG_ACL_OCC", a, 12'(12'h184 + 16 * a), ACCESS_RO, 0,
+          32'hffff_ffff);
+      add($sformatf("ACL_LEN %0d", a), "WTN_REG_ACL_LEN", a, 12'(12'h188 + 16 * a), ACCESS_RW, 0,
+          32'hffff_ffff);
+    end
     for (int b = 0; b < banks; b++) begin
       add($sformatf("BANK_OWNER %0d", b), "WTN_REG_BANK_OWNER", b, 12'(12'h200 + 4 * b), ACCESS_RW,
-          0, 32'h8000_0007);
+          0, 32'h8000_000f);
     end
     for (int n = 0; n < SPEC_COUNTERS; n++) begin
       add($sformatf("COUNTER %0d", n), "WTN_REG_COUNTER", n, 12'(12'h300 + 4 * n), ACCESS_RO, 0,
           32'hffff_ffff);
     end
+    for (int n = 0; n < checkers; n++) begin
+      add($sformatf("SRC_RANGE %0d", n), "WTN_REG_SRC_RANGE", n, 12'(12'h400 + 4 * n), ACCESS_RW,
+          SPEC_RANGE_RESET, 32'hffff_ffff);
+      add($sformatf("DST_RANGE %0d", n), "WTN_REG_DST_RANGE", n, 12'(12'h480 + 4 * n), ACCESS_RW,
+          SPEC_RANGE_RESET, 32'hffff_ffff);
+    end
+  endfunction
+
+  function automatic bit starts_with(input string name, input string prefix);
+    return name.len() >= prefix.len() && name.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
+  function automatic bit is_class_register(input string name);
+    return starts_with(name, "CLASS_CFG") || starts_with(name, "ACL_CFG") ||
+        starts_with(name, "ACL_LEN") || starts_with(name, "BANK_OWNER");
+  endfunction
+
+  function automatic bit is_range_register(input string name);
+    return starts_with(name, "SRC_RANGE") || starts_with(name, "DST_RANGE");
   endfunction
 
   // Fields of the specification's register and counter tables, with the
@@ -355,6 +391,7 @@ module tb_regs #(
     add_field("WTN_STATUS_SWEEPING", "", 3, 1);
     add_field("WTN_STATUS_ENABLED", "", 4, 1);
     add_field("WTN_STATUS_DENSITY_MASK", "WTN_STATUS_DENSITY_SHIFT", 8, 8);
+    add_field("WTN_STATUS_ACL_DENSITY_MASK", "WTN_STATUS_ACL_DENSITY_SHIFT", 16, 4);
     add_field("WTN_PARAM0_NUM_BANKS_MASK", "WTN_PARAM0_NUM_BANKS_SHIFT", 0, 8);
     add_field("WTN_PARAM0_SET_BITS_MASK", "WTN_PARAM0_SET_BITS_SHIFT", 8, 8);
     add_field("WTN_PARAM0_WAYS_MASK", "WTN_PARAM0_WAYS_SHIFT", 16, 8);
@@ -362,6 +399,9 @@ module tb_regs #(
     add_field("WTN_PARAM1_OVF_DEPTH_MASK", "WTN_PARAM1_OVF_DEPTH_SHIFT", 0, 16);
     add_field("WTN_PARAM1_NH_BITS_MASK", "WTN_PARAM1_NH_BITS_SHIFT", 16, 8);
     add_field("WTN_PARAM1_LATENCY_MASK", "WTN_PARAM1_LATENCY_SHIFT", 24, 8);
+    add_field("WTN_PARAM2_ACL_ID_BITS_MASK", "WTN_PARAM2_ACL_ID_BITS_SHIFT", 0, 8);
+    add_field("WTN_PARAM2_RANGE_CHECKERS_MASK", "WTN_PARAM2_RANGE_CHECKERS_SHIFT", 8, 8);
+    add_field("WTN_PARAM2_ACL_OVF_DEPTH_MASK", "WTN_PARAM2_ACL_OVF_DEPTH_SHIFT", 16, 16);
     add_field("WTN_IRQ_FAULT_PENDING", "", 0, 1);
     add_field("WTN_IRQ_FAULT_OVERFLOW", "", 1, 1);
     add_field("WTN_IRQ_REPORT_DROPPED", "", 2, 1);
@@ -382,10 +422,38 @@ module tb_regs #(
     add_field("WTN_CLASS_MAX_LEN_MASK", "WTN_CLASS_MAX_LEN_SHIFT", 8, 8);
     add_field("WTN_CLASS_INDEX_END_MASK", "WTN_CLASS_INDEX_END_SHIFT", 16, 8);
     add_field("WTN_CLASS_ENABLED", "", 31, 1);
-    add_field("WTN_OWNER_CLASS_MASK", "WTN_OWNER_CLASS_SHIFT", 0, 3);
+    add_field("WTN_OWNER_CLASS_MASK", "WTN_OWNER_CLASS_SHIFT", 0, 4);
     add_field("WTN_OWNER_OWNED", "", 31, 1);
+    add_field("WTN_ACL_CFG_FAMILY", "", 0, 1);
+    add_field("WTN_ACL_CFG_EXACT_PROTO", "", 1, 1);
+    add_field("WTN_ACL_CFG_EXACT_DPORT", "", 2, 1);
+    add_field("WTN_ACL_CFG_EXACT_SPORT", "", 3, 1);
+    add_field("WTN_ACL_CFG_ENABLED", "", 31, 1);
+    add_field("WTN_ACL_LEN_DST_MIN_MASK", "WTN_ACL_LEN_DST_MIN_SHIFT", 0, 8);
+    add_field("WTN_ACL_LEN_DST_MAX_MASK", "WTN_ACL_LEN_DST_MAX_SHIFT", 8, 8);
+    add_field("WTN_ACL_LEN_SRC_MIN_MASK", "WTN_ACL_LEN_SRC_MIN_SHIFT", 16, 8);
+    add_field("WTN_ACL_LEN_SRC_MAX_MASK", "WTN_ACL_LEN_SRC_MAX_SHIFT", 24, 8);
+    add_field("WTN_RANGE_LO_MASK", "WTN_RANGE_LO_SHIFT", 0, 16);
+    add_field("WTN_RANGE_HI_MASK", "WTN_RANGE_HI_SHIFT", 16, 16);
     add_field("WTN_VERSION_MAJOR_MASK", "WTN_VERSION_MAJOR_SHIFT", 16, 16);
     add_field("WTN_VERSION_MINOR_MASK", "WTN_VERSION_MINOR_SHIFT", 0, 16);
+
+    // ACL command and slot formats
+    add_field("WTN_HDR_TABLE_MASK", "WTN_HDR_TABLE_SHIFT", 32, 16);
+    add_field("WTN_ARULE_DST_LEN_MASK", "WTN_ARULE_DST_LEN_SHIFT", 56, 8);
+    add_field("WTN_ARULE_SRC_LEN_MASK", "WTN_ARULE_SRC_LEN_SHIFT", 48, 8);
+    add_field("WTN_ARULE_PROTO_MASK", "WTN_ARULE_PROTO_SHIFT", 40, 8);
+    add_field("WTN_ARULE_PROTO_KIND_MASK", "WTN_ARULE_PROTO_KIND_SHIFT", 36, 2);
+    add_field("WTN_ARULE_DPORT_KIND_MASK", "WTN_ARULE_DPORT_KIND_SHIFT", 34, 2);
+    add_field("WTN_ARULE_SPORT_KIND_MASK", "WTN_ARULE_SPORT_KIND_SHIFT", 32, 2);
+    add_field("WTN_ARULE_DPORT_MASK", "WTN_ARULE_DPORT_SHIFT", 16, 16);
+    add_field("WTN_ARULE_SPORT_MASK", "WTN_ARULE_SPORT_SHIFT", 0, 16);
+    add_field("WTN_ADATA_PRIO_MASK", "WTN_ADATA_PRIO_SHIFT", 48, 16);
+    add_field("WTN_LOC_OVERFLOW", "", 63, 1);
+    add_field("WTN_LOC_ACL", "", 62, 1);
+    add_field("WTN_AOE_VALID", "", 63, 1);
+    add_field("WTN_AOE_FAMILY", "", 62, 1);
+    add_field("WTN_AOE_TABLE_MASK", "WTN_AOE_TABLE_SHIFT", 32, 16);
   endfunction
 
   // Header against the specification, without the DUT
@@ -406,17 +474,19 @@ module tb_regs #(
         "WTN_CNT_DROPPED",
         "WTN_CNT_SCRUB_PASSES",
         "WTN_CNT_REPAIRS",
-        "WTN_CNT_STUCK"
+        "WTN_CNT_STUCK",
+        "WTN_CNT_ACL_HITS",
+        "WTN_CNT_ACL_ERR_RESULTS"
     };
     register_t configured[$];
 
     // Every register and array element at the full size
     configured = registers;
     registers.delete();
-    build_registers(SPEC_BANKS);
+    build_registers(SPEC_BANKS, SPEC_RANGE_CHECKERS);
     foreach (registers[index]) begin
       int unsigned offset;
-      if (registers[index].argument < 0) offset = header(registers[index].macro);
+      if (registers[index].argument < 0) offset = 32'(header(registers[index].macro));
       else offset = header_at(registers[index].macro, registers[index].argument);
       expect_equal($sformatf("header offset of %s", registers[index].name), offset,
                    registers[index].spec_offset);
@@ -424,11 +494,12 @@ module tb_regs #(
     registers = configured;
 
     foreach (counter_names[n]) expect_equal(counter_names[n], header(counter_names[n]), n);
-    expect_equal("WTN_NUM_COUNTERS", header("WTN_NUM_COUNTERS"), SPEC_COUNTERS);
+    expect_equal("WTN_NUM_COUNTERS", header("WTN_NUM_COUNTERS"), SPEC_ROUTE_COUNTERS);
+    expect_equal("WTN_NUM_COUNTERS_ACL", header("WTN_NUM_COUNTERS_ACL"), SPEC_COUNTERS);
 
     foreach (fields[index]) begin
-      logic [31:0] mask;
-      mask = ((33'd1 << fields[index].width) - 1) << fields[index].lsb;
+      logic [63:0] mask;
+      mask = 64'(((65'd1 << fields[index].width) - 1) << fields[index].lsb);
       expect_equal(fields[index].mask_macro, header(fields[index].mask_macro), mask);
       if (fields[index].shift_macro != "")
         expect_equal(fields[index].shift_macro, header(fields[index].shift_macro),
@@ -454,6 +525,29 @@ module tb_regs #(
     expect_equal("WTN_FAULT_KIND_UNCORR", header("WTN_FAULT_KIND_UNCORR"), SPEC_FAULT_UNCORR);
     expect_equal("WTN_FAULT_KIND_STUCK", header("WTN_FAULT_KIND_STUCK"), SPEC_FAULT_STUCK);
     expect_equal("WTN_FAULT_KIND_FLUSH", header("WTN_FAULT_KIND_FLUSH"), SPEC_FAULT_FLUSH);
+
+    // ACL constants
+    expect_equal("WTN_NUM_ACL_CLASSES", header("WTN_NUM_ACL_CLASSES"), SPEC_ACL_CLASSES);
+    expect_equal("WTN_ACL_OWNER_BASE", header("WTN_ACL_OWNER_BASE"), SPEC_ACL_OWNER_BASE);
+    for (int a = 0; a < SPEC_ACL_CLASSES; a++)
+      expect_equal($sformatf("WTN_OWNER_ACL_CLASS(%0d)", a), header_at("WTN_OWNER_ACL_CLASS", a),
+                   SPEC_ACL_OWNER_BASE + a);
+    expect_equal("WTN_ACL_MIN_BANKS", header("WTN_ACL_MIN_BANKS"), 4);
+    expect_equal("WTN_ACL_MAX_BANKS", header("WTN_ACL_MAX_BANKS"), 4);
+    expect_equal("WTN_RANGE_RESET", header("WTN_RANGE_RESET"), SPEC_RANGE_RESET);
+    expect_equal("WTN_OP_ACL_INSERT", header("WTN_OP_ACL_INSERT"), 7);
+    expect_equal("WTN_OP_ACL_DELETE", header("WTN_OP_ACL_DELETE"), 8);
+    expect_equal("WTN_OP_ACL_MODIFY", header("WTN_OP_ACL_MODIFY"), 9);
+    expect_equal("WTN_OP_FLUSH_ACL", header("WTN_OP_FLUSH_ACL"), 10);
+    expect_equal("WTN_SPEC_ANY", header("WTN_SPEC_ANY"), 0);
+    expect_equal("WTN_SPEC_EXACT", header("WTN_SPEC_EXACT"), 1);
+    expect_equal("WTN_SPEC_RANGE", header("WTN_SPEC_RANGE"), 2);
+    expect_equal("WTN_ADATA_RESULT_SHIFT", header("WTN_ADATA_RESULT_SHIFT"), 0);
+    expect_equal("WTN_AOE_BEATS", header("WTN_AOE_BEATS"), 7);
+    expect_equal("WTN_SLOT_TYPE_ACL_V4", header("WTN_SLOT_TYPE_ACL_V4"), 1);
+    expect_equal("WTN_SLOT_TYPE_ACL_V6_SHORT", header("WTN_SLOT_TYPE_ACL_V6_SHORT"), 2);
+    expect_equal("WTN_SLOT_TYPE_ACL_V6_DST", header("WTN_SLOT_TYPE_ACL_V6_DST"), 3);
+    expect_equal("WTN_SLOT_TYPE_ACL_V6_SRC", header("WTN_SLOT_TYPE_ACL_V6_SRC"), 4);
   endtask
 
   function automatic logic [11:0] offset_of(input string macro);
@@ -479,7 +573,7 @@ module tb_regs #(
 
   // Header fields applied to the values read from the DUT
   function automatic int unsigned field_of(input logic [31:0] data, input string field);
-    return (data & header({field, "_MASK"})) >> header({field, "_SHIFT"});
+    return 32'((64'(data) & header({field, "_MASK"})) >> header({field, "_SHIFT"}));
   endfunction
 
   task automatic check_decoded_fields();
@@ -499,6 +593,11 @@ module tb_regs #(
     expect_equal("VERSION against WTN_VERSION_VALUE", data, header("WTN_VERSION_VALUE"));
     expect_equal("VERSION major", field_of(data, "WTN_VERSION_MAJOR"), 1);
     expect_equal("VERSION minor", field_of(data, "WTN_VERSION_MINOR"), 0);
+    axil_read(offset_of("WTN_REG_PARAM2"), data, resp);
+    expect_equal("PARAM2 ACL_ID_BITS", field_of(data, "WTN_PARAM2_ACL_ID_BITS"), ACL_ID_BITS);
+    expect_equal("PARAM2 RANGE_CHECKERS", field_of(data, "WTN_PARAM2_RANGE_CHECKERS"),
+                 RANGE_CHECKERS);
+    expect_equal("PARAM2 ACL_OVF_DEPTH", field_of(data, "WTN_PARAM2_ACL_OVF_DEPTH"), ACL_OVF_DEPTH);
     axil_read(offset_of("WTN_REG_ID"), data, resp);
     expect_equal("ID against WTN_ID_VALUE", data, header("WTN_ID_VALUE"));
     axil_read(offset_of("WTN_REG_SCRUB_RATE"), data, resp);
@@ -506,6 +605,7 @@ module tb_regs #(
     axil_read(offset_of("WTN_REG_STATUS"), data, resp);
     init_done = header("WTN_STATUS_INIT_DONE");
     expect_equal("STATUS.init_done", data & init_done, init_done);
+    expect_equal("STATUS.acl_density_warn", field_of(data, "WTN_STATUS_ACL_DENSITY"), 0);
   endtask
 
   // Access types, at the header's offsets
@@ -571,6 +671,129 @@ module tb_regs #(
     end
   endtask
 
+  // Layout and range registers hold their own values
+  task automatic check_distinct_values();
+    logic [31:0] written[$];
+    foreach (registers[index]) begin
+      logic [31:0] value;
+      value = {8'(index), 8'(~index), 8'(3 * index), 8'(index ^ 8'h5a)} & registers[index].fields;
+      written.push_back(value);
+      if (is_class_register(registers[index].name) || is_range_register(registers[index].name))
+        write_expect(registers[index].name, registers[index].offset, value, OKAY);
+    end
+    foreach (registers[index]) begin
+      if (is_class_register(registers[index].name) || is_range_register(registers[index].name))
+        read_expect({registers[index].name, " among distinct values"}, registers[index].offset,
+                    written[index]);
+    end
+    foreach (registers[index]) begin
+      if (is_class_register(registers[index].name) || is_range_register(registers[index].name))
+        write_expect(registers[index].name, registers[index].offset, registers[index].current,
+                     OKAY);
+    end
+  endtask
+
+  // An enabled IPv4 ACL class on fewer than four banks raises its warning
+  task automatic check_acl_density_warn();
+    logic [31:0] idle_status;
+    logic [31:0] lengths;
+    logic [11:0] owner;
+    idle_status = registers[find("STATUS")].current;
+    lengths = {8'(V4_BITS), 8'd0, 8'(V4_BITS), 8'd0};
+    owner = registers[find("BANK_OWNER 0")].offset;
+
+    for (int a = 0; a < SPEC_ACL_CLASSES; a++) begin
+      logic [11:0] config_offset;
+      logic [11:0] length_offset;
+      config_offset = registers[find($sformatf("ACL_CFG %0d", a))].offset;
+      length_offset = registers[find($sformatf("ACL_LEN %0d", a))].offset;
+      write_expect($sformatf("ACL_LEN %0d", a), length_offset, lengths, OKAY);
+      write_expect($sformatf("ACL_CFG %0d", a), config_offset, 32'h8000_0000, OKAY);
+      write_expect("BANK_OWNER 0", owner, 32'h8000_0000 | (SPEC_ACL_OWNER_BASE + a), OKAY);
+      read_expect($sformatf("STATUS with ACL class %0d on one bank", a),
+                  registers[find("STATUS")].offset, idle_status | (32'd1 << (16 + a)));
+      write_expect("BANK_OWNER 0", owner, 0, OKAY);
+      write_expect($sformatf("ACL_CFG %0d", a), config_offset, 0, OKAY);
+      write_expect($sformatf("ACL_LEN %0d", a), length_offset, 0, OKAY);
+      read_expect($sformatf("STATUS after ACL class %0d is cleared", a),
+                  registers[find("STATUS")].offset, idle_status);
+    end
+
+    // Two classes at once, one bank each
+    if (NUM_BANKS >= 2) begin
+      write_expect("ACL_LEN 0", registers[find("ACL_LEN 0")].offset, lengths, OKAY);
+      write_expect("ACL_LEN 2", registers[find("ACL_LEN 2")].offset, lengths, OKAY);
+      write_expect("ACL_CFG 0", registers[find("ACL_CFG 0")].offset, 32'h8000_0000, OKAY);
+      write_expect("ACL_CFG 2", registers[find("ACL_CFG 2")].offset, 32'h8000_0000, OKAY);
+      write_expect("BANK_OWNER 0", owner, 32'h8000_0000 | SPEC_ACL_OWNER_BASE, OKAY);
+      write_expect("BANK_OWNER 1", registers[find("BANK_OWNER 1")].offset,
+                   32'h8000_0000 | (SPEC_ACL_OWNER_BASE + 2), OKAY);
+      read_expect("STATUS with ACL classes 0 and 2", registers[find("STATUS")].offset,
+                  idle_status | 32'h0005_0000);
+      write_expect("BANK_OWNER 0", owner, 0, OKAY);
+      write_expect("BANK_OWNER 1", registers[find("BANK_OWNER 1")].offset, 0, OKAY);
+      write_expect("ACL_CFG 0", registers[find("ACL_CFG 0")].offset, 0, OKAY);
+      write_expect("ACL_CFG 2", registers[find("ACL_CFG 2")].offset, 0, OKAY);
+      write_expect("ACL_LEN 0", registers[find("ACL_LEN 0")].offset, 0, OKAY);
+      write_expect("ACL_LEN 2", registers[find("ACL_LEN 2")].offset, 0, OKAY);
+      read_expect("STATUS after both are cleared", registers[find("STATUS")].offset, idle_status);
+    end
+  endtask
+
+  // Class registers are refused while CTRL.enable is set, range checkers are not
+  task automatic check_layout_lock();
+    logic [31:0] status;
+    logic [ 1:0] resp;
+    int waited;
+    int status_index;
+    status_index = find("STATUS");
+
+    // With no class enabled the enable check passes and the engine comes up
+    write_expect("CTRL", registers[find("CTRL")].offset, 32'd1, OKAY);
+    waited = 0;
+    do begin
+      axil_read(registers[status_index].offset, status, resp);
+      waited++;
+    end while (status[4] == 1'b0 && waited < 1000);
+    // Idle is only defined for a disabled engine, so it is left out here
+    expect_equal("STATUS once enabled", status & ~32'h2,
+                 (registers[status_index].current | 32'h10) & ~32'h2);
+
+    foreach (registers[index]) begin
+      string name;
+      logic [11:0] offset;
+      name   = registers[index].name;
+      offset = registers[index].offset;
+      if (is_class_register(name)) begin
+        write_expect({name, " while enabled"}, offset, 32'hffff_ffff, SLVERR);
+        read_expect({name, " after a write refused while enabled"}, offset,
+                    registers[index].current);
+      end else if (is_range_register(name)) begin
+        logic [31:0] range;
+        range = {16'(16'h8000 + index), 16'(index)};
+        write_expect({name, " while enabled"}, offset, range, OKAY);
+        read_expect({name, " written while enabled"}, offset, range);
+        write_expect({name, " while enabled"}, offset, registers[index].current, OKAY);
+        read_expect({name, " restored while enabled"}, offset, registers[index].current);
+      end
+    end
+
+    write_expect("CTRL", registers[find("CTRL")].offset, 32'd0, OKAY);
+    waited = 0;
+    do begin
+      axil_read(registers[status_index].offset, status, resp);
+      waited++;
+    end while (status[1] == 1'b0 && waited < 1000);
+    expect_equal("STATUS once disabled", status, registers[status_index].current);
+
+    // Accepted again once disabled and idle
+    write_expect("ACL_LEN 1 once disabled", registers[find("ACL_LEN 1")].offset, 32'h0808_0000,
+                 OKAY);
+    read_expect("ACL_LEN 1 written once disabled", registers[find("ACL_LEN 1")].offset,
+                32'h0808_0000);
+    write_expect("ACL_LEN 1", registers[find("ACL_LEN 1")].offset, 0, OKAY);
+  endtask
+
   // Unmapped words of the 4 KB window
   task automatic check_unmapped();
     int unmapped = 0;
@@ -593,7 +816,7 @@ module tb_regs #(
     logic [1:0] resp;
     int status;
 
-    build_registers(NUM_BANKS);
+    build_registers(NUM_BANKS, RANGE_CHECKERS);
     build_fields();
     check_header();
     foreach (registers[index]) begin
@@ -624,6 +847,9 @@ module tb_regs #(
     read_every_register("at reset");
     check_decoded_fields();
     check_access();
+    check_distinct_values();
+    check_acl_density_warn();
+    check_layout_lock();
     check_unmapped();
     read_every_register("at the end");
 

@@ -9,10 +9,10 @@ extern "C" {
 
 struct header_value {
   const char *name;
-  unsigned int value;
+  unsigned long long value;
 };
 
-#define HEADER_VALUE(macro) {#macro, (unsigned int)(macro)}
+#define HEADER_VALUE(macro) {#macro, (unsigned long long)(macro)}
 
 static const struct header_value header_values[] = {
     // Offsets
@@ -34,6 +34,8 @@ static const struct header_value header_values[] = {
     HEADER_VALUE(WTN_REG_CNT_CLEAR),
     HEADER_VALUE(WTN_REG_OVF_COUNT),
     HEADER_VALUE(WTN_REG_VERSION),
+    HEADER_VALUE(WTN_REG_ACL_OVF_COUNT),
+    HEADER_VALUE(WTN_REG_PARAM2),
 
     // Reset and fixed values
     HEADER_VALUE(WTN_ID_VALUE),
@@ -45,6 +47,12 @@ static const struct header_value header_values[] = {
     HEADER_VALUE(WTN_FIRST_V6_CLASS),
     HEADER_VALUE(WTN_FAULT_DEPTH),
     HEADER_VALUE(WTN_NUM_COUNTERS),
+    HEADER_VALUE(WTN_NUM_COUNTERS_ACL),
+    HEADER_VALUE(WTN_NUM_ACL_CLASSES),
+    HEADER_VALUE(WTN_ACL_OWNER_BASE),
+    HEADER_VALUE(WTN_ACL_MIN_BANKS),
+    HEADER_VALUE(WTN_ACL_MAX_BANKS),
+    HEADER_VALUE(WTN_RANGE_RESET),
 
     // Fields
     HEADER_VALUE(WTN_VERSION_MAJOR_SHIFT),
@@ -59,6 +67,8 @@ static const struct header_value header_values[] = {
     HEADER_VALUE(WTN_STATUS_ENABLED),
     HEADER_VALUE(WTN_STATUS_DENSITY_SHIFT),
     HEADER_VALUE(WTN_STATUS_DENSITY_MASK),
+    HEADER_VALUE(WTN_STATUS_ACL_DENSITY_SHIFT),
+    HEADER_VALUE(WTN_STATUS_ACL_DENSITY_MASK),
     HEADER_VALUE(WTN_PARAM0_NUM_BANKS_SHIFT),
     HEADER_VALUE(WTN_PARAM0_NUM_BANKS_MASK),
     HEADER_VALUE(WTN_PARAM0_SET_BITS_SHIFT),
@@ -73,6 +83,12 @@ static const struct header_value header_values[] = {
     HEADER_VALUE(WTN_PARAM1_NH_BITS_MASK),
     HEADER_VALUE(WTN_PARAM1_LATENCY_SHIFT),
     HEADER_VALUE(WTN_PARAM1_LATENCY_MASK),
+    HEADER_VALUE(WTN_PARAM2_ACL_ID_BITS_SHIFT),
+    HEADER_VALUE(WTN_PARAM2_ACL_ID_BITS_MASK),
+    HEADER_VALUE(WTN_PARAM2_RANGE_CHECKERS_SHIFT),
+    HEADER_VALUE(WTN_PARAM2_RANGE_CHECKERS_MASK),
+    HEADER_VALUE(WTN_PARAM2_ACL_OVF_DEPTH_SHIFT),
+    HEADER_VALUE(WTN_PARAM2_ACL_OVF_DEPTH_MASK),
     HEADER_VALUE(WTN_IRQ_FAULT_PENDING),
     HEADER_VALUE(WTN_IRQ_FAULT_OVERFLOW),
     HEADER_VALUE(WTN_IRQ_REPORT_DROPPED),
@@ -114,6 +130,64 @@ static const struct header_value header_values[] = {
     HEADER_VALUE(WTN_OWNER_CLASS_SHIFT),
     HEADER_VALUE(WTN_OWNER_CLASS_MASK),
     HEADER_VALUE(WTN_OWNER_OWNED),
+    HEADER_VALUE(WTN_ACL_CFG_FAMILY),
+    HEADER_VALUE(WTN_ACL_CFG_EXACT_PROTO),
+    HEADER_VALUE(WTN_ACL_CFG_EXACT_DPORT),
+    HEADER_VALUE(WTN_ACL_CFG_EXACT_SPORT),
+    HEADER_VALUE(WTN_ACL_CFG_ENABLED),
+    HEADER_VALUE(WTN_ACL_LEN_DST_MIN_SHIFT),
+    HEADER_VALUE(WTN_ACL_LEN_DST_MIN_MASK),
+    HEADER_VALUE(WTN_ACL_LEN_DST_MAX_SHIFT),
+    HEADER_VALUE(WTN_ACL_LEN_DST_MAX_MASK),
+    HEADER_VALUE(WTN_ACL_LEN_SRC_MIN_SHIFT),
+    HEADER_VALUE(WTN_ACL_LEN_SRC_MIN_MASK),
+    HEADER_VALUE(WTN_ACL_LEN_SRC_MAX_SHIFT),
+    HEADER_VALUE(WTN_ACL_LEN_SRC_MAX_MASK),
+    HEADER_VALUE(WTN_RANGE_LO_SHIFT),
+    HEADER_VALUE(WTN_RANGE_LO_MASK),
+    HEADER_VALUE(WTN_RANGE_HI_SHIFT),
+    HEADER_VALUE(WTN_RANGE_HI_MASK),
+
+    // ACL packet fields
+    HEADER_VALUE(WTN_OP_ACL_INSERT),
+    HEADER_VALUE(WTN_OP_ACL_DELETE),
+    HEADER_VALUE(WTN_OP_ACL_MODIFY),
+    HEADER_VALUE(WTN_OP_FLUSH_ACL),
+    HEADER_VALUE(WTN_HDR_TABLE_SHIFT),
+    HEADER_VALUE(WTN_HDR_TABLE_MASK),
+    HEADER_VALUE(WTN_ARULE_DST_LEN_SHIFT),
+    HEADER_VALUE(WTN_ARULE_DST_LEN_MASK),
+    HEADER_VALUE(WTN_ARULE_SRC_LEN_SHIFT),
+    HEADER_VALUE(WTN_ARULE_SRC_LEN_MASK),
+    HEADER_VALUE(WTN_ARULE_PROTO_SHIFT),
+    HEADER_VALUE(WTN_ARULE_PROTO_MASK),
+    HEADER_VALUE(WTN_ARULE_PROTO_KIND_SHIFT),
+    HEADER_VALUE(WTN_ARULE_PROTO_KIND_MASK),
+    HEADER_VALUE(WTN_ARULE_DPORT_KIND_SHIFT),
+    HEADER_VALUE(WTN_ARULE_DPORT_KIND_MASK),
+    HEADER_VALUE(WTN_ARULE_SPORT_KIND_SHIFT),
+    HEADER_VALUE(WTN_ARULE_SPORT_KIND_MASK),
+    HEADER_VALUE(WTN_ARULE_DPORT_SHIFT),
+    HEADER_VALUE(WTN_ARULE_DPORT_MASK),
+    HEADER_VALUE(WTN_ARULE_SPORT_SHIFT),
+    HEADER_VALUE(WTN_ARULE_SPORT_MASK),
+    HEADER_VALUE(WTN_SPEC_ANY),
+    HEADER_VALUE(WTN_SPEC_EXACT),
+    HEADER_VALUE(WTN_SPEC_RANGE),
+    HEADER_VALUE(WTN_ADATA_PRIO_SHIFT),
+    HEADER_VALUE(WTN_ADATA_PRIO_MASK),
+    HEADER_VALUE(WTN_ADATA_RESULT_SHIFT),
+    HEADER_VALUE(WTN_LOC_OVERFLOW),
+    HEADER_VALUE(WTN_LOC_ACL),
+    HEADER_VALUE(WTN_AOE_VALID),
+    HEADER_VALUE(WTN_AOE_FAMILY),
+    HEADER_VALUE(WTN_AOE_TABLE_SHIFT),
+    HEADER_VALUE(WTN_AOE_TABLE_MASK),
+    HEADER_VALUE(WTN_AOE_BEATS),
+    HEADER_VALUE(WTN_SLOT_TYPE_ACL_V4),
+    HEADER_VALUE(WTN_SLOT_TYPE_ACL_V6_SHORT),
+    HEADER_VALUE(WTN_SLOT_TYPE_ACL_V6_DST),
+    HEADER_VALUE(WTN_SLOT_TYPE_ACL_V6_SRC),
 
     // Counter indices
     HEADER_VALUE(WTN_CNT_SEARCHES),
@@ -132,14 +206,22 @@ static const struct header_value header_values[] = {
     HEADER_VALUE(WTN_CNT_SCRUB_PASSES),
     HEADER_VALUE(WTN_CNT_REPAIRS),
     HEADER_VALUE(WTN_CNT_STUCK),
+    HEADER_VALUE(WTN_CNT_ACL_HITS),
+    HEADER_VALUE(WTN_CNT_ACL_ERR_RESULTS),
 };
 
 static const char *const header_arrays[] = {
     "WTN_REG_CLASS_CFG",
     "WTN_REG_CLASS_OCC",
+    "WTN_REG_ACL_CFG",
+    "WTN_REG_ACL_OCC",
+    "WTN_REG_ACL_LEN",
     "WTN_REG_BANK_OWNER",
     "WTN_REG_COUNTER",
+    "WTN_REG_SRC_RANGE",
+    "WTN_REG_DST_RANGE",
     "WTN_DEF_DATA_NH_MASK",
+    "WTN_OWNER_ACL_CLASS",
 };
 
 #define COUNT(table) (sizeof(table) / sizeof((table)[0]))
@@ -155,12 +237,12 @@ int wtn_header_has(const char *name) {
   return 0;
 }
 
-unsigned int wtn_header_value(const char *name) {
+unsigned long long wtn_header_value(const char *name) {
   unsigned int index;
   for (index = 0; index < COUNT(header_values); index++) {
     if (strcmp(header_values[index].name, name) == 0) return header_values[index].value;
   }
-  return 0xFFFFFFFFu;
+  return ~0ull;
 }
 
 // Function-like macros, taken at one argument
@@ -168,9 +250,15 @@ unsigned int wtn_header_array(const char *name, int argument) {
   unsigned int value = (unsigned int)argument;
   if (strcmp(name, "WTN_REG_CLASS_CFG") == 0) return WTN_REG_CLASS_CFG(value);
   if (strcmp(name, "WTN_REG_CLASS_OCC") == 0) return WTN_REG_CLASS_OCC(value);
+  if (strcmp(name, "WTN_REG_ACL_CFG") == 0) return WTN_REG_ACL_CFG(value);
+  if (strcmp(name, "WTN_REG_ACL_OCC") == 0) return WTN_REG_ACL_OCC(value);
+  if (strcmp(name, "WTN_REG_ACL_LEN") == 0) return WTN_REG_ACL_LEN(value);
   if (strcmp(name, "WTN_REG_BANK_OWNER") == 0) return WTN_REG_BANK_OWNER(value);
   if (strcmp(name, "WTN_REG_COUNTER") == 0) return WTN_REG_COUNTER(value);
+  if (strcmp(name, "WTN_REG_SRC_RANGE") == 0) return WTN_REG_SRC_RANGE(value);
+  if (strcmp(name, "WTN_REG_DST_RANGE") == 0) return WTN_REG_DST_RANGE(value);
   if (strcmp(name, "WTN_DEF_DATA_NH_MASK") == 0) return WTN_DEF_DATA_NH_MASK(value);
+  if (strcmp(name, "WTN_OWNER_ACL_CLASS") == 0) return WTN_OWNER_ACL_CLASS(value);
   return 0xFFFFFFFFu;
 }
 
