@@ -413,6 +413,7 @@ package wtn_acl_pkg;
     cmd.vrf = acl.op == OP_ACL_FLUSH ? acl.table_id : int'(key.table_id);
     cmd.tag = tag & 16'hffff;
     cmd.malformed = acl.malformed;
+    cmd.acl = 1;
     cmd.beats.push_back(header_beat(acl.op, cmd.family, cmd.vrf, 0, cmd.tag));
     if (acl.op != OP_ACL_FLUSH) begin
       address_beats(key.family, key.dst, cmd.beats);

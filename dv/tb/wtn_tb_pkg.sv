@@ -154,6 +154,7 @@ package wtn_tb_pkg;
     bit lasts[$];
     bit malformed;
     int sent_cycle;
+    bit acl;
   } cmd_t;
 
   typedef struct {
@@ -275,6 +276,19 @@ package wtn_tb_pkg;
     return $sformatf("%s bank %0d set %0d way %0d", kind_name(fault.kind), fault.bank, fault.set,
                      fault.way);
   endfunction
+
+  // One search as the harness drives it, route and ACL fields together
+  typedef struct {
+    bit family;
+    int vrf;
+    addr_t addr;
+    addr_t src;
+    int proto;
+    int sport;
+    int dport;
+    bit l4_valid;
+    int acl_id;
+  } tb_search_t;
 
   // Search expectation
 

@@ -38,6 +38,20 @@ module wtn_tb_top #(
   import wtn_tb_pkg::random_addr;
   import wtn_tb_pkg::prefix_mask;
   import wtn_tb_pkg::place_t;
+  import wtn_acl_pkg::wtn_acl_model;
+  import wtn_acl_pkg::acl_key_t;
+  import wtn_acl_pkg::acl_rule_t;
+  import wtn_acl_pkg::acl_search_t;
+  import wtn_acl_pkg::acl_answer_t;
+  import wtn_acl_pkg::acl_cmd_t;
+  import wtn_acl_pkg::acl_packet;
+  import wtn_acl_pkg::acl_answer_str;
+  import wtn_acl_pkg::acl_key_str;
+  import wtn_acl_pkg::POOL_SPORT;
+  import wtn_acl_pkg::POOL_DPORT;
+  import wtn_acl_pkg::ACL_ERROR_NEVER;
+  import wtn_acl_pkg::ACL_ERROR_MUST;
+  import wtn_acl_pkg::ACL_ERROR_EITHER;
 
 `include "wtn_defs.vh"
 
@@ -183,6 +197,7 @@ module wtn_tb_top #(
   // Scoreboard state
 
   wtn_model model = new();
+  wtn_acl_model acl = new();
   int failures = 0;
   int max_cycles = 2_000_000;
 
@@ -231,6 +246,46 @@ module wtn_tb_top #(
   int result_ready_pct = 100;
   int cpl_ready_pct = 100;
   int cmd_gap_pct = 0;
+
+  // ACL traffic: the share of searches aimed at a rule of acl_targets, the
+  // share with l4_valid 0, and the table ids of the other searches
+  bit acl_configured = 0;
+  bit acl_traffic = 0;
+  int acl_search_pct = 0;
+  int acl_l4_off_pct = 5;
+  int acl_tables = 1;
+  acl_key_t acl_targets[$];
+
+  // FLUSH_ACL is not built in this release and completes BAD_COMMAND
+  bit acl_flush_built = 0;
+
+  typedef struct {
+    acl_search_t search;
+    acl_answer_t answers[$];
+    acl_answer_t new_answers[$];
+    int write_id;
+    int error_expect;
+  } acl_expect_t;
+
+  acl_expect_t acl_expected[$];
+
+  // Range checker write in flight, and the first response cycle of each
+  int checker_write_id = -1;
+  int checker_writes = 0;
+  int checker_pool;
+  int checker_index;
+  bit [31:0] checker_value;
+  int checker_b[int];
+
+  // Cycle in which a test saw an ACL fault repaired, for the flag rule
+  int acl_fixed = -1;
+
+  int acl_results_checked = 0;
+  int acl_hits_seen = 0;
+  int acl_errors_seen = 0;
+  int acl_ties_seen = 0;
+  int acl_window_searches = 0;
+  int acl_status_count[NUM_STATUS];
 
   // Memory-error expectation: 0 no flag allowed, 1 flag allowed with exact
   // results, 2 flag allowed and a flagged result may have lost routes
@@ -292,11 +347,7 @@ module wtn_tb_top #(
 
   // Search driver
 
-  typedef struct {
-    bit family;
-    int vrf;
-    addr_t addr;
-  } search_t;
+  typedef wtn_tb_pkg::tb_search_t search_t;
 
   search_t search_queue[$];
   bit search_taken = 0;
@@ -305,6 +356,11 @@ module wtn_tb_top #(
   function automatic search_t next_search();
     search_t search;
     if (search_queue.size() > 0) return search_queue.pop_front();
+    if (acl_traffic && acl_targets.size() > 0 && $urandom_range(99) < acl_search_pct) begin
+      search = aimed_search(acl_targets[$urandom_range(acl_targets.size()-1)]);
+      search.vrf = $urandom_range(search_vrf_max);
+      return search;
+    end
     if (model.route_list.size() > 0 && $urandom_range(99) < search_hit_pct) begin
       key_t key;
       key = model.random_route();
@@ -316,6 +372,7 @@ module wtn_tb_top #(
       search.vrf = $urandom_range(search_vrf_max);
       search.addr = random_addr(search.family);
     end
+    if (acl_traffic) random_acl_fields(search);
     return search;
   endfunction
 
@@ -334,6 +391,13 @@ module wtn_tb_top #(
         s_search_addr <= search.family ? search.addr :
             search.addr | (random_addr(1) & ~prefix_mask(V4_BITS));
         s_search_tag <= 16'(search_tag++);
+        s_search_src_addr <= (search.family || !acl_traffic) ? search.src :
+            search.src | (random_addr(1) & ~prefix_mask(V4_BITS));
+        s_search_proto <= 8'(search.proto);
+        s_search_sport <= 16'(search.sport);
+        s_search_dport <= 16'(search.dport);
+        s_search_l4_valid <= search.l4_valid;
+        s_search_acl_id <= ACL_ID_BITS'(search.acl_id);
       end else begin
         s_search_valid <= 0;
       end
@@ -344,6 +408,8 @@ module wtn_tb_top #(
 
   cmd_t cmd_queue[$];
   cmd_t cmd_current;
+  acl_cmd_t acl_send_queue[$];
+  acl_cmd_t acl_current;
   int cmd_beat = 0;
   bit cmd_busy = 0;
   bit cmd_taken = 0;
@@ -371,6 +437,7 @@ module wtn_tb_top #(
       cmd_taken = 0;
       if (!cmd_busy && cmd_queue.size() > 0) begin
         cmd_current = cmd_queue.pop_front();
+        if (cmd_current.acl) acl_current = acl_send_queue.pop_front();
         cmd_beat = 0;
         cmd_busy = 1;
       end
@@ -393,6 +460,234 @@ module wtn_tb_top #(
       m_cpl_tready <= $urandom_range(99) < cpl_ready_pct;
     end
   end
+
+  // ACL searches
+
+  function automatic int random_proto();
+    case ($urandom_range(3))
+      0: return 1;
+      1: return 6;
+      2: return 17;
+      default: return $urandom_range(255);
+    endcase
+  endfunction
+
+  // A port for a spec: mostly one that matches, sometimes one just outside
+  function automatic int port_for(int kind, int value, int pool);
+    bit [31:0] bounds;
+    int lo, hi, draw;
+    draw = $urandom_range(9);
+    if (kind == SPEC_EXACT) return draw < 8 ? value : $urandom_range(65535);
+    if (kind != SPEC_RANGE || value >= RANGE_CHECKERS) return $urandom_range(65535);
+    bounds = acl.checkers[pool][value];
+    lo = int'(bounds[15:0]);
+    hi = int'(bounds[31:16]);
+    if (draw < 7 && lo <= hi) return $urandom_range(hi, lo);
+    if (draw == 7) return (lo + 65535) % 65536;
+    if (draw == 8) return (hi + 1) % 65536;
+    return $urandom_range(65535);
+  endfunction
+
+  function automatic search_t aimed_search(acl_key_t key);
+    search_t search;
+    search.family = key.family;
+    search.vrf = 0;
+    search.addr = addr_in(key.dst, int'(key.dst_len), key.family);
+    search.src = addr_in(key.src, int'(key.src_len), key.family);
+    search.proto = key.proto_exact ? int'(key.proto) : random_proto();
+    search.sport = port_for(int'(key.sport_kind), int'(key.sport), POOL_SPORT);
+    search.dport = port_for(int'(key.dport_kind), int'(key.dport), POOL_DPORT);
+    search.l4_valid = $urandom_range(99) >= acl_l4_off_pct;
+    search.acl_id = int'(key.table_id);
+    return search;
+  endfunction
+
+  function automatic void random_acl_fields(ref search_t search);
+    search.src = random_addr(search.family);
+    search.proto = random_proto();
+    search.sport = $urandom_range(65535);
+    search.dport = $urandom_range(65535);
+    search.l4_valid = $urandom_range(99) >= acl_l4_off_pct;
+    search.acl_id = $urandom_range(acl_tables - 1);
+  endfunction
+
+  task automatic acl_search_now(search_t search);
+    search_queue.push_back(search);
+  endtask
+
+  function automatic void record_acl_search();
+    acl_expect_t exp;
+    exp.search.family = s_search_family;
+    exp.search.table_id = s_search_acl_id;
+    exp.search.dst = s_search_addr;
+    exp.search.src = s_search_src_addr;
+    if (!s_search_family) begin
+      exp.search.dst &= prefix_mask(V4_BITS);
+      exp.search.src &= prefix_mask(V4_BITS);
+    end
+    exp.search.proto = s_search_proto;
+    exp.search.sport = s_search_sport;
+    exp.search.dport = s_search_dport;
+    exp.search.l4_valid = s_search_l4_valid;
+    acl.en_state = model.en_state;
+    exp.write_id = checker_write_id;
+    if (checker_write_id >= 0) begin
+      acl.checker_write_answers(exp.search, checker_pool, checker_index, checker_value,
+                                exp.answers, exp.new_answers);
+      acl_window_searches++;
+    end else acl.answers(exp.search, exp.answers);
+    exp.error_expect = acl.error_expect(exp.search);
+    acl_expected.push_back(exp);
+  endfunction
+
+  function automatic string acl_search_str(acl_search_t search);
+    return $sformatf("table %0d dst %s src %s proto %0d sport %0d dport %0d l4 %0d",
+                     search.table_id, addr_str(search.family, search.dst),
+                     addr_str(search.family, search.src), search.proto, search.sport,
+                     search.dport, search.l4_valid);
+  endfunction
+
+  // A search accepted while a checker write is in flight sees the old range
+  // up to B - 4, the new one from B on, and either in between
+  task automatic check_acl_result(int accept_cycle);
+    acl_expect_t exp;
+    acl_answer_t seen;
+    acl_answer_t allowed[$];
+    string options;
+    int level;
+    if (acl_expected.size() == 0) begin
+      fail("ACL result with no ACL expectation");
+      return;
+    end
+    exp = acl_expected.pop_front();
+    seen = '{m_result_acl_hit, m_result_acl_result, m_result_acl_priority};
+    if (!seen.acl_hit && (m_result_acl_result != 0 || m_result_acl_priority != 0))
+      fail($sformatf("ACL miss with result %0d priority %0d", m_result_acl_result,
+                     m_result_acl_priority));
+    allowed = exp.answers;
+    if (exp.write_id >= 0) begin
+      int b;
+      b = checker_b.exists(exp.write_id) ? checker_b[exp.write_id] : -1;
+      if (b >= 0 && accept_cycle >= b) allowed = exp.new_answers;
+      else if (b < 0 || accept_cycle > b - 4)
+        foreach (exp.new_answers[i]) allowed.push_back(exp.new_answers[i]);
+    end
+    level = exp.error_expect;
+    if (level == ACL_ERROR_MUST && acl_fixed >= 0 && accept_cycle + S3_DELAY >= acl_fixed - 2)
+      level = ACL_ERROR_EITHER;
+    if (!acl.acceptable(seen, allowed) &&
+        !(m_result_acl_error && level != ACL_ERROR_NEVER && acl.degraded_ok(exp.search, seen))) begin
+      options = "";
+      foreach (allowed[i]) options = {options, " ", acl_answer_str(allowed[i])};
+      fail($sformatf("ACL search %s %s accepted at %0d: seen %s%s, expected one of:%s",
+                     exp.search.family ? "v6" : "v4", acl_search_str(exp.search), accept_cycle,
+                     acl_answer_str(seen), m_result_acl_error ? " (acl_error)" : "", options));
+    end
+    if (!acl.error_ok(level, m_result_acl_error))
+      fail($sformatf("ACL search %s accepted at %0d: acl_error %0d, expected %s",
+                     acl_search_str(exp.search), accept_cycle, m_result_acl_error,
+                     level == ACL_ERROR_MUST ? "1" : "0"));
+    if (m_result_acl_hit) begin
+      int best;
+      best = 0;
+      foreach (allowed[i]) best += allowed[i].acl_hit && allowed[i].acl_priority == seen.acl_priority;
+      if (best > 1) acl_ties_seen++;
+    end
+    acl_results_checked++;
+    acl_hits_seen += m_result_acl_hit;
+    acl_errors_seen += m_result_acl_error;
+  endtask
+
+  // ACL commands
+
+  task automatic acl_send(acl_cmd_t command);
+    cmd_t cmd;
+    cmd = acl_packet(command, next_tag());
+    cmd_queue.push_back(cmd);
+    acl_send_queue.push_back(command);
+  endtask
+
+  // A packet changed by the test after acl_packet, sent with its model command
+  task automatic acl_send_packet(cmd_t cmd, acl_cmd_t command);
+    cmd.acl = 1;
+    cmd.malformed = command.malformed;
+    cmd_queue.push_back(cmd);
+    acl_send_queue.push_back(command);
+  endtask
+
+  function automatic acl_cmd_t acl_command(int op, acl_key_t key, int acl_priority,
+                                           int acl_result);
+    acl_cmd_t command;
+    command.op = op;
+    command.rule = wtn_acl_pkg::acl_rule(key, acl_priority, acl_result);
+    command.family = key.family;
+    command.table_id = int'(key.table_id);
+    command.malformed = 0;
+    return command;
+  endfunction
+
+  task automatic acl_insert(acl_key_t key, int acl_priority, int acl_result);
+    acl_send(acl_command(OP_ACL_INS, key, acl_priority, acl_result));
+  endtask
+
+  task automatic acl_delete(acl_key_t key);
+    acl_send(acl_command(OP_ACL_DEL, key, 0, 0));
+  endtask
+
+  task automatic acl_modify(acl_key_t key, int acl_priority, int acl_result);
+    acl_send(acl_command(OP_ACL_MOD, key, acl_priority, acl_result));
+  endtask
+
+  task automatic acl_flush(bit family, int table_id);
+    acl_cmd_t command;
+    command = '{op: OP_ACL_FLUSH, rule: '0, family: family, table_id: table_id,
+                malformed: !acl_flush_built};
+    acl_send(command);
+  endtask
+
+  // ACL registers
+
+  function automatic logic [11:0] checker_addr(int pool, int n);
+    return (pool == POOL_SPORT ? REG_SRC_RANGE_BASE : REG_DST_RANGE_BASE) + 12'(4 * n);
+  endfunction
+
+  task automatic write_checker(int pool, int n, int lo, int hi);
+    logic [1:0] resp;
+    bit [31:0] value;
+    value = {16'(hi), 16'(lo)};
+    wait (!axil_lock && checker_write_id < 0);
+    checker_pool = pool;
+    checker_index = n;
+    checker_value = value;
+    checker_write_id = checker_writes++;
+    write32(checker_addr(pool, n), value, resp);
+    checker_b[checker_write_id] = last_write_b;
+    acl.write_checker(pool, n, value);
+    checker_write_id = -1;
+    if (resp != 2'b00)
+      fail($sformatf("checker write %03h = %08h answered %0d", checker_addr(pool, n), value, resp));
+  endtask
+
+  task automatic acl_class_reg(int c, int offset, output logic [31:0] data);
+    read_ok(REG_ACL_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + offset), data);
+  endtask
+
+  // ACL_OCC and ACL_OVF_COUNT against the bounds of the model, quiet engine only
+  task automatic check_acl_occupancy();
+    logic [31:0] data;
+    int low, high;
+    for (int c = 0; c < NUM_ACL_CLASSES; c++) begin
+      if (!acl.classes[c].enabled) continue;
+      acl_class_reg(c, REG_ACL_OCC_OFF, data);
+      acl.occupancy_bounds(c, low, high);
+      if (int'(data) < low || int'(data) > high)
+        fail($sformatf("ACL_OCC %0d reads %0d, expected %0d to %0d", c, data, low, high));
+    end
+    read_ok(REG_ACL_OVF_COUNT, data);
+    acl.ovf_count_bounds(low, high);
+    if (int'(data) < low || int'(data) > high)
+      fail($sformatf("ACL_OVF_COUNT reads %0d, expected %0d to %0d", data, low, high));
+  endtask
 
   // Monitors
 
@@ -438,6 +733,7 @@ module wtn_tb_top #(
       if (covers(flag_blocks[i], exp.family, exp.vrf, exp.addr) && model.en_state == 1)
         exp.flag_hits.push_back(i);
     expected.push_back(exp);
+    record_acl_search();
     searches_accepted++;
   endfunction
 
@@ -513,6 +809,7 @@ module wtn_tb_top #(
       if (latency != RESULT_LATENCY)
         fail($sformatf("latency %0d, specified %0d", latency, RESULT_LATENCY));
     end
+    check_acl_result(exp.accept_cycle);
     cover_result[exp.family][!seen.hit ? 2 : (seen.len == 0)]++;
     if (exp.answers.size() > 1) cover_inflight++;
     if (last_result_stall > exp.accept_cycle) cover_result_stalled++;
@@ -526,6 +823,8 @@ module wtn_tb_top #(
     return cmd.space ? 4 : 2;
   endfunction
 
+  acl_cmd_t acl_cpl_cmd;
+
   task automatic check_cpl_header(beat_t beat);
     bit [NUM_STATUS-1:0] allowed;
     int status;
@@ -536,12 +835,24 @@ module wtn_tb_top #(
     end
     cpl_cmd = model.pending.pop_front();
     status = int'(beat[59:56]);
-    allowed = model.allowed_status(cpl_cmd);
+    if (cpl_cmd.acl) begin
+      if (acl.pending.size() == 0) begin
+        fail($sformatf("ACL completion %016h with no ACL command outstanding", beat));
+        cpl_cmd.op = -1;
+        return;
+      end
+      acl_cpl_cmd = acl.pending.pop_front();
+      acl.en_state = model.en_state;
+      allowed = acl.allowed_status(acl_cpl_cmd);
+    end else allowed = model.allowed_status(cpl_cmd);
     if (beat[63:60] != cpl_cmd.beats[0][63:60])
       fail($sformatf("completion opcode %0d, sent %0d", beat[63:60], cpl_cmd.beats[0][63:60]));
     if (beat[15:0] != 16'(cpl_cmd.tag))
       fail($sformatf("completion tag %0h, expected %0h", beat[15:0], 16'(cpl_cmd.tag)));
-    if (status >= NUM_STATUS || !allowed[status]) begin
+    if (cpl_cmd.acl && (status >= NUM_STATUS || !allowed[status])) begin
+      fail($sformatf("ACL command op %0d tag %0h %s: status %0d, allowed mask %b", cpl_cmd.op,
+                     cpl_cmd.tag, acl_key_str(acl_cpl_cmd.rule.key), status, allowed));
+    end else if (status >= NUM_STATUS || !allowed[status]) begin
       fail($sformatf("command op %0d tag %0h %s: status %0d, allowed mask %b", cpl_cmd.op,
                      cpl_cmd.tag, (cpl_cmd.op >= 1 && cpl_cmd.op <= 3) ?
                      key_str(make_key(cpl_cmd.family, cpl_cmd.vrf, cpl_cmd.len, cpl_cmd.addr)) :
@@ -559,7 +870,12 @@ module wtn_tb_top #(
     if (status == ST_FULL && cpl_cmd.op == OP_INSERT)
       $display("[%0d] insert FULL: %s", cycle,
                key_str(make_key(cpl_cmd.family, cpl_cmd.vrf, cpl_cmd.len, cpl_cmd.addr)));
-    model.apply(cpl_cmd, status);
+    if (cpl_cmd.acl) begin
+      if (status < NUM_STATUS) acl_status_count[status]++;
+      if (status == ST_FULL && acl_cpl_cmd.op == OP_ACL_INS)
+        $display("[%0d] ACL insert FULL: %s", cycle, acl_key_str(acl_cpl_cmd.rule.key));
+      acl.apply(acl_cpl_cmd, status);
+    end else model.apply(cpl_cmd, status);
     cpl_beats_expected = cpl_length(cpl_cmd, status);
   endtask
 
@@ -592,6 +908,7 @@ module wtn_tb_top #(
         if (cmd_beat == 0) begin
           cmd_current.sent_cycle = cycle;
           model.pending.push_back(cmd_current);
+          if (cmd_current.acl) acl.pending.push_back(acl_current);
         end
         cmd_beat++;
         if (cmd_beat == cmd_current.beats.size()) cmd_busy = 0;
@@ -654,6 +971,9 @@ module wtn_tb_top #(
 
   bit axil_lock = 0;
 
+  // First cycle in which the last write's response was offered
+  int last_write_b = -1;
+
   task automatic write32(input logic [11:0] addr, input logic [31:0] data, output logic [1:0] resp,
                          input logic [3:0] strb = 4'hf);
     int waited;
@@ -687,6 +1007,7 @@ module wtn_tb_top #(
       @(posedge clk);
       if (++waited > 2000) $fatal(1, "TEST FAILED: s_axil write response stuck");
     end
+    last_write_b = cycle;
     resp = s_axil_bresp;
     @(negedge clk);
     s_axil_bready <= 0;
@@ -799,8 +1120,15 @@ module wtn_tb_top #(
                  8'(model.classes[c].min_len)};
       write_ok(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c), value);
     end
+    if (acl_configured)
+      for (int c = 0; c < NUM_ACL_CLASSES; c++) begin
+        write_ok(REG_ACL_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + REG_ACL_CFG_OFF),
+                 acl.classes[c].enabled ? acl.acl_cfg_word(c) : 32'b0);
+        write_ok(REG_ACL_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + REG_ACL_LEN_OFF),
+                 acl.classes[c].enabled ? acl.acl_len_word(c) : 32'b0);
+      end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      value = (bank_owner[b] >= 0) ? {1'b1, 28'b0, 3'(bank_owner[b])} : 32'b0;
+      value = (bank_owner[b] >= 0) ? {1'b1, 28'b0, 3'(bank_owner[b])} : acl.bank_owner_word(b);
       write_ok(REG_OWNER_BASE + 12'(4 * b), value);
     end
     foreach (model.class_banks[c]) model.class_banks[c].delete();
@@ -815,7 +1143,10 @@ module wtn_tb_top #(
     model.clearing = layout_changed;
     write_ok(REG_CTRL, 1);
     wait_enabled(1);
-    if (layout_changed) model.clear_banks();
+    if (layout_changed) begin
+      model.clear_banks();
+      acl.clear_rules();
+    end
     model.clearing = 0;
     model.en_state = 1;
   endtask
@@ -911,10 +1242,13 @@ module wtn_tb_top #(
     rst_n <= 0;
     repeat (length) @(negedge clk);
     cmd_queue.delete();
+    acl_send_queue.delete();
     search_queue.delete();
     expected.delete();
+    acl_expected.delete();
     cpl_partial.beats.delete();
     model.reset();
+    acl.reset();
     rst_n <= 1;
   endtask
 
@@ -1228,6 +1562,14 @@ module wtn_tb_top #(
              cover_inflight, cover_result_stalled, cover_cpl_stalled);
     $display("cover: FULL refused by the overflow bound %0d, the row bounds %0d, the density figure %0d",
              model.full_refused[0], model.full_refused[1], model.full_refused[2]);
+    if (acl_configured) begin
+      $display("ACL results checked %0d (hits %0d, flagged %0d, ties %0d, in checker writes %0d)",
+               acl_results_checked, acl_hits_seen, acl_errors_seen, acl_ties_seen,
+               acl_window_searches);
+      $display("ACL completion status OK %0d EXISTS %0d NOT_FOUND %0d FULL %0d BAD_COMMAND %0d DISABLED %0d",
+               acl_status_count[0], acl_status_count[1], acl_status_count[2],
+               acl_status_count[3], acl_status_count[4], acl_status_count[5]);
+    end
     if (unchecked_results > 0)
       $display("results not compared, read through a slot stuck in three bits or more: %0d",
                unchecked_results);
