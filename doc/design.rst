@@ -821,7 +821,8 @@ cmd_addr          out   ADDR_BITS        route address, zero beyond cmd_len, or 
                                          prefix of an overflow WRITE_SLOT as given
                                          (beats B and C)
 cmd_nh            out   NH_BITS          next hop (INSERT, MODIFY)
-cmd_loc_space     out   1                READ_SLOT, WRITE_SLOT: 0 bank, 1 overflow
+cmd_loc_space     out   2                READ_SLOT, WRITE_SLOT: {ACL, overflow}, 00
+                                         bank, 01 overflow, 11 ACL overflow
 cmd_loc_bank      out   BANK_BITS        bank
 cmd_loc_index     out   LOC_INDEX_BITS   set or overflow entry
 cmd_loc_way       out   WAY_BITS         way
@@ -1079,8 +1080,12 @@ which 19 ticks come, and wtn_ecc's turn serves all of them.
 ACL classification
 ------------------
 
-This section is the plan for ACL classification in version 1.1, which the
-present RTL does not have yet.
+This section describes ACL classification of version 1.1. The RTL has the
+ACL lookup of every search, the ACL registers and the ACL_INSERT, ACL_DELETE
+and ACL_MODIFY commands. Two parts of the plan are not built yet: the move
+search of ACL_INSERT (step 10 of Build and test order), so an insert that
+finds no free set spills to the ACL overflow store at once, and FLUSH_ACL,
+which wtn_cmd completes BAD_COMMAND.
 
 Every search makes both lookups in its one slot. Banks owned by an ACL class
 are read at the set that the ACL set function gives for the search and are
@@ -1120,13 +1125,11 @@ wtn_prio_level    wtn_acl_ovf         INPUTS, OUTPUTS, one level of priority pic
                                       PAYLOAD_BITS
 ================= =================== ================ ==========================================
 
-The leaf modules above are written and pass their unit tests (acl_hash,
-acl_class, acl_rule, acl_ovf and acl_key under ``dv/unit``), and ``make
-lint`` and ``make elab`` take each of them as a top of its own from
-``rtl/wtn_acl.f``. No unit of the search path instantiates them yet. The
-widths that depend on the ACL parameters are in ``rtl/wtn_acl_defs.vh``,
-which the ACL modules include after ``wtn_defs.vh``, until step 1 below gives
-every module the ACL parameters and the widths move into ``wtn_defs.vh``.
+The leaf modules are listed in ``rtl/wtn.f`` with the rest of the design,
+and their own unit tests (acl_hash, acl_class, acl_rule, acl_ovf and acl_key
+under ``dv/unit``) still run beside those of their parents. Every module
+takes the ACL parameters, and the widths that depend on them are in
+``wtn_defs.vh``.
 
 The common parameter set grows by ACL_ID_BITS, RANGE_CHECKERS and
 ACL_OVF_DEPTH (full defaults 8, 16 and 32), which every module takes after
@@ -1740,10 +1743,12 @@ cmd_evalid      out   1                  beat A valid of an overflow WRITE_SLOT
 =============== ===== ================== ==========================================
 
 wtn_ins and wtn_del take ``acl_class_cfg``, ``cmd_acl_key`` and ``cmd_prio``,
-and wtn_del also ``cmd_evalid`` and drives ``del_rd_aoe``. Their request ports
-carry the new MQ fields. wtn_ins_pick gains KIND_ACL and PICK_TABLE with a
-table input. wtn_ins_walk accepts KIND_ACL on its kind input and gives the
-victim's unpacked fields on its move outputs.
+wtn_ins also ``cmd_op`` (to tell ACL_INSERT from INSERT), and wtn_del also
+``cmd_evalid`` and drives ``del_rd_aoe``, the response fields from
+MR_AOE_VALID up that it holds after an ACL_OVF_READ. Their request ports
+carry the new MQ fields. wtn_ins_pick gains KIND_ACL, and with FLUSH_ACL it
+will gain PICK_TABLE with a table input. wtn_ins_walk will accept KIND_ACL on
+its kind input and give the victim's unpacked fields on its move outputs.
 
 wtn_acl_class (combinational):
 

@@ -19,16 +19,24 @@ No test or proof is listed at present.
 Features not yet built
 ----------------------
 
-- ACL classification, the first of the later features, is specified for
-  version 1.1 (interface specification, ACL classification) but the block
-  does not have it. Its leaf units (the set function, material mask, range
-  checkers, class choice, rule layout and compare, and the ACL overflow store)
-  are in ``rtl/wtn_acl.f`` with their unit tests, lint and elaboration. An
-  independent review of all of them but the material mask and the range
-  checkers (written after it) found no functional fault and two holes in the
-  rule bench, which were closed. No unit of
-  ``wtn_top`` instantiates them, so no search, command or register reaches
-  them, and none of the ACL figures has been measured.
+- ACL classification (interface specification, ACL classification) is built
+  in part. Every search makes the ACL lookup beside the route lookup, and the
+  ACL registers, range checkers, ACL_INSERT, ACL_DELETE and ACL_MODIFY work.
+  Three parts of the specification are not built yet:
+
+  - ACL_INSERT has no move search. An insert that finds no free set in its
+    class goes straight to the ACL overflow store, or completes FULL when the
+    store is full, so an ACL class fills below the density figure of the
+    specification. The ACL dense fill, ACL churn and ACL repair figures have
+    not been measured.
+  - FLUSH_ACL is parsed and checked, and completes BAD_COMMAND (also while
+    the engine is disabled, where the specification would give DISABLED).
+  - VERSION still reads 1.0 (0x00010000), where the specification gives
+    0x00010001 for version 1.1. PARAM2 and the ACL registers are mapped.
+
+  The layouts and synthesis runs of the README are of the RTL before the ACL
+  search path joined the units, and the formal proofs do not cover ACL
+  commands or rules.
 
 Sign-off
 --------

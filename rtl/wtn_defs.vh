@@ -22,6 +22,7 @@ localparam WAY_BITS        = (WAYS > 1) ? $clog2(WAYS) : 1;
 localparam SETS            = 1 << SET_BITS;
 localparam VRFS            = 1 << VRF_BITS;
 localparam OVF_IDX_BITS    = (OVF_DEPTH > 1) ? $clog2(OVF_DEPTH) : 1;
+localparam ACL_OVF_IDX_BITS = (ACL_OVF_DEPTH > 1) ? $clog2(ACL_OVF_DEPTH) : 1;
 localparam OVF_CNT_BITS    = $clog2(OVF_DEPTH + 1);
 localparam SEARCH_TAG_BITS = 16;
 
@@ -236,7 +237,8 @@ localparam CNT_STUCK       = CNT_MAINT_CMD + 6;
 localparam NUM_COUNTERS    = CNT_MAINT_CMD + 7;
 
 // Command engine location field
-localparam LOC_INDEX_BITS = (SET_BITS > OVF_IDX_BITS) ? SET_BITS : OVF_IDX_BITS;
+localparam LOC_OVF_BITS    = (OVF_IDX_BITS > ACL_OVF_IDX_BITS) ? OVF_IDX_BITS : ACL_OVF_IDX_BITS;
+localparam LOC_INDEX_BITS = (SET_BITS > LOC_OVF_BITS) ? SET_BITS : LOC_OVF_BITS;
 localparam COUNTER_BITS   = 32;
 localparam OCC_BITS       = 32;
 
@@ -318,7 +320,6 @@ localparam ACLK_TABLE_LSB  = ACLK_SRC_LSB + V6_BITS;
 localparam ACL_MAT_BITS     = ACLM_TABLE_LSB + ACL_ID_BITS;
 localparam ACL_KEY_BITS     = ACLK_TABLE_LSB + ACL_ID_BITS;
 localparam CHECKER_BITS     = (RANGE_CHECKERS > 1) ? $clog2(RANGE_CHECKERS) : 1;
-localparam ACL_OVF_IDX_BITS = (ACL_OVF_DEPTH > 1) ? $clog2(ACL_OVF_DEPTH) : 1;
 localparam ACL_OVF_CNT_BITS = $clog2(ACL_OVF_DEPTH + 1);
 
 // Maintenance operations of ACL classification, beside the route ones above
