@@ -44,12 +44,12 @@ wide: smtbmc --nopresat bitwuzla
 place: smtbmc --nopresat bitwuzla
 
 [script]
-prove: read_slang -I . wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness
-full: read_slang -I . wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness
-cover: read_slang -I . wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness
-expand: read_slang -I . wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness -G CLASS_MIN=2 -G CLASS_P=4
-wide: read_slang -I . wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness -G CLASS_FAMILY=1 -G CLASS_MIN=3 -G CLASS_MAX=4 -G CLASS_P=3
-place: read_slang -I . wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness -G R_BANK=1 -G R_SET=5 -G R_WAY=1
+prove: read_slang -I . wtn_acl_class.v wtn_acl_pack.v wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness
+full: read_slang -I . wtn_acl_class.v wtn_acl_pack.v wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness
+cover: read_slang -I . wtn_acl_class.v wtn_acl_pack.v wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness
+expand: read_slang -I . wtn_acl_class.v wtn_acl_pack.v wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness -G CLASS_MIN=2 -G CLASS_P=4
+wide: read_slang -I . wtn_acl_class.v wtn_acl_pack.v wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness -G CLASS_FAMILY=1 -G CLASS_MIN=3 -G CLASS_MAX=4 -G CLASS_P=3
+place: read_slang -I . wtn_acl_class.v wtn_acl_pack.v wtn_ins.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v walk_visible_harness.sv --top walk_visible_harness -G R_BANK=1 -G R_SET=5 -G R_WAY=1
 prep -top walk_visible_harness
 memory_map
 opt -fast
