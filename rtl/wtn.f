@@ -5,6 +5,19 @@ rtl/wtn_ovf_level.v
 rtl/wtn_ram_sp.v
 rtl/wtn_secded_enc.v
 rtl/wtn_secded_dec.v
+rtl/wtn_prefix_care.v
+rtl/wtn_prio_pick.v
+rtl/wtn_prio_level.v
+rtl/wtn_acl_mask.v
+rtl/wtn_acl_range.v
+rtl/wtn_acl_hash.v
+rtl/wtn_acl_class.v
+rtl/wtn_acl_match.v
+rtl/wtn_acl_pack.v
+rtl/wtn_acl_unpack.v
+rtl/wtn_cmp_acl.v
+rtl/wtn_acl_ovf_entry.v
+rtl/wtn_acl_ovf.v
 rtl/wtn_arb.v
 rtl/wtn_bank.v
 rtl/wtn_cmd.v

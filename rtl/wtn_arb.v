@@ -1,10 +1,12 @@
-// Default table, length arbitration and result FIFO
+// Default table, length and priority arbitration and result FIFO
 //
 // The per-VRF /0 defaults sit in one SECDED-protected RAM per family, accessed
 // in cycle 3 like the banks and decoded by cycle 7. From cycle 7 the per-bank
 // bests are reduced four banks at a time, then against the overflow result,
-// and a miss falls back to the family's default. The result is padded to
-// enter the FIFO at the end of cycle 11, so it leaves in cycle 12.
+// and a miss falls back to the family's default. Beside them the ACL bank
+// results are reduced by priority the same way, then against the ACL overflow
+// result. Both results are padded to enter the FIFO together at the end of
+// cycle 11, so they leave in cycle 12.
 module wtn_arb #(
     parameter NUM_BANKS      = 16,
     parameter SET_BITS       = 12,
@@ -41,6 +43,14 @@ module wtn_arb #(
     s7_ovf_hit,
     s7_ovf_len,
     s7_ovf_nh,
+    s7_acl_force_miss,
+    s7_acl_bank_hit,
+    s7_acl_bank_prio,
+    s7_acl_bank_result,
+    s7_acl_error,
+    s7_acl_ovf_hit,
+    s7_acl_ovf_prio,
+    s7_acl_ovf_result,
     def_rsp_valid,
     def_rsp_nh,
     def_rsp_err,
@@ -55,9 +65,15 @@ module wtn_arb #(
     m_result_len,
     m_result_nh,
     m_result_error,
+    m_result_acl_hit,
+    m_result_acl_result,
+    m_result_acl_priority,
+    m_result_acl_error,
     res_push,
     res_hit,
-    res_err
+    res_err,
+    res_acl_hit,
+    res_acl_err
 );
   // Each unit uses a subset of the shared definitions
   /* verilator lint_off UNUSEDPARAM */
@@ -66,7 +82,13 @@ module wtn_arb #(
 
   localparam GROUP = 4;
   localparam GROUPS = (NUM_BANKS + GROUP - 1) / GROUP;
-  localparam RESULT_BITS = SEARCH_TAG_BITS + 1 + LEN_BITS + NH_BITS + 1;
+  localparam ROUTE_BITS = SEARCH_TAG_BITS + 1 + LEN_BITS + NH_BITS + 1;
+  localparam ACL_FIELD_BITS = 1 + NH_BITS + PRIORITY_BITS + 1;
+  localparam RESULT_BITS = ROUTE_BITS + ACL_FIELD_BITS;
+  localparam RES_HIT_BIT = RESULT_BITS - SEARCH_TAG_BITS - 1;
+  localparam RES_ERR_BIT = ACL_FIELD_BITS;
+  localparam RES_ACL_HIT_BIT = ACL_FIELD_BITS - 1;
+  localparam RES_ACL_ERR_BIT = 0;
   localparam FIFO_COUNT_BITS = $clog2(RESULT_FIFO_DEPTH + 1);
 
   input clk;
@@ -91,6 +113,14 @@ module wtn_arb #(
   input s7_ovf_hit;
   input [LEN_BITS-1:0] s7_ovf_len;
   input [NH_BITS-1:0] s7_ovf_nh;
+  input s7_acl_force_miss;
+  input [NUM_BANKS-1:0] s7_acl_bank_hit;
+  input [NUM_BANKS*PRIORITY_BITS-1:0] s7_acl_bank_prio;
+  input [NUM_BANKS*NH_BITS-1:0] s7_acl_bank_result;
+  input s7_acl_error;
+  input s7_acl_ovf_hit;
+  input [PRIORITY_BITS-1:0] s7_acl_ovf_prio;
+  input [NH_BITS-1:0] s7_acl_ovf_result;
   output reg def_rsp_valid;
   output reg [NH_BITS-1:0] def_rsp_nh;
   output reg [1:0] def_rsp_err;
@@ -105,9 +135,15 @@ module wtn_arb #(
   output [LEN_BITS-1:0] m_result_len;
   output [NH_BITS-1:0] m_result_nh;
   output m_result_error;
+  output m_result_acl_hit;
+  output [NH_BITS-1:0] m_result_acl_result;
+  output [PRIORITY_BITS-1:0] m_result_acl_priority;
+  output m_result_acl_error;
   output res_push;
   output res_hit;
   output res_err;
+  output res_acl_hit;
+  output res_acl_err;
 
   // Cycle 3: default table access
   wire maintenance = s3_valid && !s3_search;
@@ -313,18 +349,58 @@ module wtn_arb #(
       .out_nh (group_nh)
   );
 
-  reg                       s8_valid_reg;
-  reg [SEARCH_TAG_BITS-1:0] s8_tag_reg;
-  reg                       s8_force_reg;
-  reg                       s8_error_reg;
-  reg [         GROUPS-1:0] s8_hit_reg;
-  reg [GROUPS*LEN_BITS-1:0] s8_len_reg;
-  reg [ GROUPS*NH_BITS-1:0] s8_nh_reg;
-  reg                       s8_ovf_hit_reg;
-  reg [       LEN_BITS-1:0] s8_ovf_len_reg;
-  reg [        NH_BITS-1:0] s8_ovf_nh_reg;
-  reg                       s8_def_hit_reg;
-  reg [        NH_BITS-1:0] s8_def_nh_reg;
+  // Cycle 7: highest ACL priority of each group of four banks
+  wire [GROUPS-1:0] acl_group_hit;
+  wire [GROUPS*PRIORITY_BITS-1:0] acl_group_prio;
+  wire [GROUPS*NH_BITS-1:0] acl_group_result;
+
+  wtn_prio_level #(
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .INPUTS        (NUM_BANKS),
+      .OUTPUTS       (GROUPS),
+      .GROUP         (GROUP),
+      .PRIO_BITS     (PRIORITY_BITS),
+      .PAYLOAD_BITS  (NH_BITS)
+  ) u_acl_groups (
+      .in_hit     (s7_acl_bank_hit),
+      .in_prio    (s7_acl_bank_prio),
+      .in_payload (s7_acl_bank_result),
+      .out_hit    (acl_group_hit),
+      .out_prio   (acl_group_prio),
+      .out_payload(acl_group_result)
+  );
+
+  reg                            s8_valid_reg;
+  reg [     SEARCH_TAG_BITS-1:0] s8_tag_reg;
+  reg                            s8_force_reg;
+  reg                            s8_error_reg;
+  reg [              GROUPS-1:0] s8_hit_reg;
+  reg [     GROUPS*LEN_BITS-1:0] s8_len_reg;
+  reg [      GROUPS*NH_BITS-1:0] s8_nh_reg;
+  reg                            s8_ovf_hit_reg;
+  reg [            LEN_BITS-1:0] s8_ovf_len_reg;
+  reg [             NH_BITS-1:0] s8_ovf_nh_reg;
+  reg                            s8_def_hit_reg;
+  reg [             NH_BITS-1:0] s8_def_nh_reg;
+  reg                            s8_acl_force_reg;
+  reg                            s8_acl_error_reg;
+  reg [              GROUPS-1:0] s8_acl_hit_reg;
+  reg [GROUPS*PRIORITY_BITS-1:0] s8_acl_prio_reg;
+  reg [      GROUPS*NH_BITS-1:0] s8_acl_result_reg;
+  reg                            s8_acl_ovf_hit_reg;
+  reg [       PRIORITY_BITS-1:0] s8_acl_ovf_prio_reg;
+  reg [             NH_BITS-1:0] s8_acl_ovf_result_reg;
 
   always @(posedge clk) begin
     if (!rst_n) s8_valid_reg <= 1'b0;
@@ -332,17 +408,25 @@ module wtn_arb #(
   end
 
   always @(posedge clk) begin
-    s8_tag_reg     <= s7_tag;
-    s8_force_reg   <= s7_force_miss;
-    s8_error_reg   <= s7_error || s7_def_err_reg[s7_family];
-    s8_hit_reg     <= group_hit;
-    s8_len_reg     <= group_len;
-    s8_nh_reg      <= group_nh;
-    s8_ovf_hit_reg <= s7_ovf_hit;
-    s8_ovf_len_reg <= s7_ovf_len;
-    s8_ovf_nh_reg  <= s7_ovf_nh;
-    s8_def_hit_reg <= s7_def_hit_reg[s7_family];
-    s8_def_nh_reg  <= s7_def_nh_reg[s7_family*NH_BITS+:NH_BITS];
+    s8_tag_reg            <= s7_tag;
+    s8_force_reg          <= s7_force_miss;
+    s8_error_reg          <= s7_error || s7_def_err_reg[s7_family];
+    s8_hit_reg            <= group_hit;
+    s8_len_reg            <= group_len;
+    s8_nh_reg             <= group_nh;
+    s8_ovf_hit_reg        <= s7_ovf_hit;
+    s8_ovf_len_reg        <= s7_ovf_len;
+    s8_ovf_nh_reg         <= s7_ovf_nh;
+    s8_def_hit_reg        <= s7_def_hit_reg[s7_family];
+    s8_def_nh_reg         <= s7_def_nh_reg[s7_family*NH_BITS+:NH_BITS];
+    s8_acl_force_reg      <= s7_acl_force_miss;
+    s8_acl_error_reg      <= s7_acl_error;
+    s8_acl_hit_reg        <= acl_group_hit;
+    s8_acl_prio_reg       <= acl_group_prio;
+    s8_acl_result_reg     <= acl_group_result;
+    s8_acl_ovf_hit_reg    <= s7_acl_ovf_hit;
+    s8_acl_ovf_prio_reg   <= s7_acl_ovf_prio;
+    s8_acl_ovf_result_reg <= s7_acl_ovf_result;
   end
 
   // Cycle 8: banks against the overflow store, which comes last on a tie
@@ -376,6 +460,38 @@ module wtn_arb #(
       .out_select (unused_select)
   );
 
+  // Cycle 8: ACL groups against the ACL overflow store, last on a tie
+  wire acl_best_hit;
+  wire [PRIORITY_BITS-1:0] acl_best_prio;
+  wire [NH_BITS-1:0] acl_best_result;
+  wire [GROUPS:0] unused_acl_select;
+
+  wtn_prio_pick #(
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
+      .COUNT         (GROUPS + 1),
+      .PRIO_BITS     (PRIORITY_BITS),
+      .PAYLOAD_BITS  (NH_BITS)
+  ) u_acl_best (
+      .in_hit     ({s8_acl_ovf_hit_reg, s8_acl_hit_reg}),
+      .in_prio    ({s8_acl_ovf_prio_reg, s8_acl_prio_reg}),
+      .in_payload ({s8_acl_ovf_result_reg, s8_acl_result_reg}),
+      .out_hit    (acl_best_hit),
+      .out_prio   (acl_best_prio),
+      .out_payload(acl_best_result),
+      .out_select (unused_acl_select)
+  );
+
   reg                       s9_valid_reg;
   reg [SEARCH_TAG_BITS-1:0] s9_tag_reg;
   reg                       s9_force_reg;
@@ -385,6 +501,11 @@ module wtn_arb #(
   reg [        NH_BITS-1:0] s9_nh_reg;
   reg                       s9_def_hit_reg;
   reg [        NH_BITS-1:0] s9_def_nh_reg;
+  reg                       s9_acl_force_reg;
+  reg                       s9_acl_error_reg;
+  reg                       s9_acl_hit_reg;
+  reg [  PRIORITY_BITS-1:0] s9_acl_prio_reg;
+  reg [        NH_BITS-1:0] s9_acl_result_reg;
 
   always @(posedge clk) begin
     if (!rst_n) s9_valid_reg <= 1'b0;
@@ -392,24 +513,32 @@ module wtn_arb #(
   end
 
   always @(posedge clk) begin
-    s9_tag_reg     <= s8_tag_reg;
-    s9_force_reg   <= s8_force_reg;
-    s9_error_reg   <= s8_error_reg;
-    s9_hit_reg     <= best_hit;
-    s9_len_reg     <= best_len;
-    s9_nh_reg      <= best_nh;
-    s9_def_hit_reg <= s8_def_hit_reg;
-    s9_def_nh_reg  <= s8_def_nh_reg;
+    s9_tag_reg        <= s8_tag_reg;
+    s9_force_reg      <= s8_force_reg;
+    s9_error_reg      <= s8_error_reg;
+    s9_hit_reg        <= best_hit;
+    s9_len_reg        <= best_len;
+    s9_nh_reg         <= best_nh;
+    s9_def_hit_reg    <= s8_def_hit_reg;
+    s9_def_nh_reg     <= s8_def_nh_reg;
+    s9_acl_force_reg  <= s8_acl_force_reg;
+    s9_acl_error_reg  <= s8_acl_error_reg;
+    s9_acl_hit_reg    <= acl_best_hit;
+    s9_acl_prio_reg   <= acl_best_prio;
+    s9_acl_result_reg <= acl_best_result;
   end
 
-  // Cycle 9: default fallback and forced miss
-  reg                   s10_valid_reg;
-  reg [RESULT_BITS-1:0] s10_result_reg;
-  reg                   s11_valid_reg;
-  reg [RESULT_BITS-1:0] s11_result_reg;
-  reg                   result_hit;
-  reg [   LEN_BITS-1:0] result_len;
-  reg [    NH_BITS-1:0] result_nh;
+  // Cycle 9: default fallback and forced misses
+  reg                     s10_valid_reg;
+  reg [  RESULT_BITS-1:0] s10_result_reg;
+  reg                     s11_valid_reg;
+  reg [  RESULT_BITS-1:0] s11_result_reg;
+  reg                     result_hit;
+  reg [     LEN_BITS-1:0] result_len;
+  reg [      NH_BITS-1:0] result_nh;
+  reg                     result_acl_hit;
+  reg [PRIORITY_BITS-1:0] result_acl_prio;
+  reg [      NH_BITS-1:0] result_acl_result;
 
   always @(*) begin
     result_hit = s9_hit_reg;
@@ -427,6 +556,18 @@ module wtn_arb #(
     end
   end
 
+  // A forced ACL miss keeps acl_error, which reports the slots read
+  always @(*) begin
+    result_acl_hit    = s9_acl_hit_reg;
+    result_acl_prio   = s9_acl_prio_reg;
+    result_acl_result = s9_acl_result_reg;
+    if (s9_acl_force_reg) begin
+      result_acl_hit    = 1'b0;
+      result_acl_prio   = {PRIORITY_BITS{1'b0}};
+      result_acl_result = {NH_BITS{1'b0}};
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       s10_valid_reg <= 1'b0;
@@ -439,7 +580,17 @@ module wtn_arb #(
 
   // Cycle 10 is padding to keep the latency at RESULT_LATENCY
   always @(posedge clk) begin
-    s10_result_reg <= {s9_tag_reg, result_hit, result_len, result_nh, s9_error_reg};
+    s10_result_reg <= {
+      s9_tag_reg,
+      result_hit,
+      result_len,
+      result_nh,
+      s9_error_reg,
+      result_acl_hit,
+      result_acl_result,
+      result_acl_prio,
+      s9_acl_error_reg
+    };
     s11_result_reg <= s10_result_reg;
   end
 
@@ -478,11 +629,23 @@ module wtn_arb #(
 
   // Nothing is offered while reset is asserted
   assign m_result_valid = head_valid && rst_n;
-  assign {m_result_tag, m_result_hit, m_result_len, m_result_nh, m_result_error} = head;
+  assign {
+    m_result_tag,
+    m_result_hit,
+    m_result_len,
+    m_result_nh,
+    m_result_error,
+    m_result_acl_hit,
+    m_result_acl_result,
+    m_result_acl_priority,
+    m_result_acl_error
+  } = head;
 
   // Counter strobes
   assign res_push = s11_valid_reg;
-  assign res_hit = s11_valid_reg && s11_result_reg[RESULT_BITS-SEARCH_TAG_BITS-1];
-  assign res_err = s11_valid_reg && s11_result_reg[0];
+  assign res_hit = s11_valid_reg && s11_result_reg[RES_HIT_BIT];
+  assign res_err = s11_valid_reg && s11_result_reg[RES_ERR_BIT];
+  assign res_acl_hit = s11_valid_reg && s11_result_reg[RES_ACL_HIT_BIT];
+  assign res_acl_err = s11_valid_reg && s11_result_reg[RES_ACL_ERR_BIT];
 
 endmodule

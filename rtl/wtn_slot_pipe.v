@@ -1,11 +1,11 @@
 // Slot context pipeline, cycles 1 to 11
 //
 // We register the issued slot (a search or the granted agent's operation) into
-// stage 1 and carry only the fields each later stage needs. Write rows are
-// encoded in cycle 1. The flush and pending registers live here because they
-// are written and read at cycle 3, the point where searches and maintenance
-// meet, and their verdicts ride along with the search to the compare and
-// arbitration stages.
+// stage 1 and carry only the fields each later stage needs, the ACL key among
+// them. Write rows are encoded in cycle 1. The flush, ACL flush and pending
+// registers live here because they are written and read at cycle 3, the point
+// where searches and maintenance meet, and their verdicts ride along with the
+// search to the compare and arbitration stages.
 
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
@@ -33,6 +33,12 @@ module wtn_slot_pipe #(
     search_family,
     search_addr,
     search_tag,
+    search_src_addr,
+    search_proto,
+    search_sport,
+    search_dport,
+    search_l4_valid,
+    search_acl_id,
     mq_data,
     s1_valid,
     s1_search,
@@ -43,6 +49,7 @@ module wtn_slot_pipe #(
     s1_mask,
     s1_sets,
     s1_enabled,
+    s1_acl_key,
     s3_valid,
     s3_search,
     s3_op,
@@ -63,6 +70,11 @@ module wtn_slot_pipe #(
     s3_written_set,
     s3_class_tag,
     s3_enabled,
+    s3_acl_key,
+    s3_prio,
+    s3_acl_idx,
+    s3_sport_hit,
+    s3_dport_hit,
     s5_valid,
     s5_search,
     s5_op,
@@ -72,6 +84,10 @@ module wtn_slot_pipe #(
     s5_class_tag,
     s5_hide_valid,
     s5_hide_len,
+    s5_addr,
+    s5_acl_key,
+    s5_sport_hit,
+    s5_dport_hit,
     s7_valid,
     s7_search,
     s7_op,
@@ -79,6 +95,7 @@ module wtn_slot_pipe #(
     s7_family,
     s7_tag,
     s7_force_miss,
+    s7_acl_force_miss,
     pipe_empty
 );
 
@@ -102,6 +119,12 @@ module wtn_slot_pipe #(
   input wire search_family;
   input wire [ADDR_BITS-1:0] search_addr;
   input wire [SEARCH_TAG_BITS-1:0] search_tag;
+  input wire [V6_BITS-1:0] search_src_addr;
+  input wire [ACL_PROTO_BITS-1:0] search_proto;
+  input wire [ACL_PORT_BITS-1:0] search_sport;
+  input wire [ACL_PORT_BITS-1:0] search_dport;
+  input wire search_l4_valid;
+  input wire [ACL_ID_BITS-1:0] search_acl_id;
   input wire [MQ_BITS-1:0] mq_data;
 
   // Stage 1, to wtn_key
@@ -114,6 +137,7 @@ module wtn_slot_pipe #(
   output reg [NUM_BANKS-1:0] s1_mask;
   output reg [SETS_BITS-1:0] s1_sets;
   output reg s1_enabled;
+  output reg [ACL_KEY_BITS-1:0] s1_acl_key;
 
   // Stage 3, the access stage
   output reg s3_valid;
@@ -136,6 +160,11 @@ module wtn_slot_pipe #(
   output reg [SET_BITS-1:0] s3_written_set;
   input wire [CLASS_TAG_BITS-1:0] s3_class_tag;
   output reg s3_enabled;
+  output reg [ACL_KEY_BITS-1:0] s3_acl_key;
+  output reg [PRIORITY_BITS-1:0] s3_prio;
+  output reg [ACL_OVF_IDX_BITS-1:0] s3_acl_idx;
+  input wire [RANGE_CHECKERS-1:0] s3_sport_hit;
+  input wire [RANGE_CHECKERS-1:0] s3_dport_hit;
 
   // Stage 5, to wtn_cmp
   output reg s5_valid;
@@ -147,6 +176,10 @@ module wtn_slot_pipe #(
   output reg [CLASS_TAG_BITS-1:0] s5_class_tag;
   output reg s5_hide_valid;
   output reg [LEN_BITS-1:0] s5_hide_len;
+  output reg [ADDR_BITS-1:0] s5_addr;
+  output reg [ACL_KEY_BITS-1:0] s5_acl_key;
+  output reg [RANGE_CHECKERS-1:0] s5_sport_hit;
+  output reg [RANGE_CHECKERS-1:0] s5_dport_hit;
 
   // Stage 7, to wtn_arb and the response
   output reg s7_valid;
@@ -156,6 +189,7 @@ module wtn_slot_pipe #(
   output reg s7_family;
   output reg [SEARCH_TAG_BITS-1:0] s7_tag;
   output reg s7_force_miss;
+  output reg s7_acl_force_miss;
 
   output wire pipe_empty;
 
@@ -170,6 +204,8 @@ module wtn_slot_pipe #(
   reg s1_evalid;
   reg [OVF_IDX_BITS-1:0] s1_ovf_idx;
   reg s1_initdef;
+  reg [PRIORITY_BITS-1:0] s1_prio;
+  reg [ACL_OVF_IDX_BITS-1:0] s1_acl_idx;
 
   reg s2_valid;
   reg s2_search;
@@ -190,6 +226,9 @@ module wtn_slot_pipe #(
   reg s2_initdef;
   reg s2_enabled;
   reg [DELTA_BITS-1:0] s2_occ_delta;
+  reg [ACL_KEY_BITS-1:0] s2_acl_key;
+  reg [PRIORITY_BITS-1:0] s2_prio;
+  reg [ACL_OVF_IDX_BITS-1:0] s2_acl_idx;
 
   reg [AGENT_BITS-1:0] s3_agent;
   reg [SEARCH_TAG_BITS-1:0] s3_tag;
@@ -206,10 +245,16 @@ module wtn_slot_pipe #(
   reg s4_force_miss;
   reg s4_hide_valid;
   reg [LEN_BITS-1:0] s4_hide_len;
+  reg [ADDR_BITS-1:0] s4_addr;
+  reg [ACL_KEY_BITS-1:0] s4_acl_key;
+  reg [RANGE_CHECKERS-1:0] s4_sport_hit;
+  reg [RANGE_CHECKERS-1:0] s4_dport_hit;
+  reg s4_acl_force_miss;
 
   reg [AGENT_BITS-1:0] s5_agent;
   reg [SEARCH_TAG_BITS-1:0] s5_tag;
   reg s5_force_miss;
+  reg s5_acl_force_miss;
 
   reg s6_valid;
   reg s6_search;
@@ -218,6 +263,7 @@ module wtn_slot_pipe #(
   reg s6_family;
   reg [SEARCH_TAG_BITS-1:0] s6_tag;
   reg s6_force_miss;
+  reg s6_acl_force_miss;
 
 
   // Flush and pending registers
@@ -228,11 +274,26 @@ module wtn_slot_pipe #(
   reg [VRF_BITS-1:0] pending_vrf_reg;
   reg [LEN_BITS-1:0] pending_len_reg;
   reg [ADDR_BITS-1:0] pending_addr_reg;
+  reg acl_flush_active_reg;
+  reg [ACL_ID_BITS-1:0] acl_flush_table_reg;
 
   // Issue decode
   wire issue = issue_search || issue_maint;
   wire [MOP_BITS-1:0] mq_op = mq_data[MQ_OP_LSB+:MOP_BITS];
   wire mq_init = mq_op == MOP_INIT_ROW;
+
+  // ACL key of a search; the destination rides in the address field
+  reg [ACL_KEY_BITS-1:0] search_acl_key;
+
+  always @(*) begin
+    search_acl_key = {ACL_KEY_BITS{1'b0}};
+    search_acl_key[ACLK_L4_BIT] = search_l4_valid;
+    search_acl_key[ACLK_SPORT_LSB+:ACL_PORT_BITS] = search_sport;
+    search_acl_key[ACLK_DPORT_LSB+:ACL_PORT_BITS] = search_dport;
+    search_acl_key[ACLK_PROTO_LSB+:ACL_PROTO_BITS] = search_proto;
+    search_acl_key[ACLK_SRC_LSB+:V6_BITS] = search_src_addr;
+    search_acl_key[ACLK_TABLE_LSB+:ACL_ID_BITS] = search_acl_id;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -248,17 +309,19 @@ module wtn_slot_pipe #(
     s1_enabled <= enabled;
     s1_tag     <= search_tag;
     if (issue_search) begin
-      s1_op     <= MOP_NOP;
-      s1_family <= search_family;
-      s1_vrf    <= search_vrf;
-      s1_len    <= {LEN_BITS{1'b0}};
-      s1_addr   <= search_addr;
+      s1_op      <= MOP_NOP;
+      s1_family  <= search_family;
+      s1_vrf     <= search_vrf;
+      s1_len     <= {LEN_BITS{1'b0}};
+      s1_addr    <= search_addr;
+      s1_acl_key <= search_acl_key;
     end else begin
-      s1_op     <= mq_op;
-      s1_family <= mq_data[MQ_FAMILY_LSB];
-      s1_vrf    <= mq_data[MQ_VRF_LSB+:VRF_BITS];
-      s1_len    <= mq_data[MQ_LEN_LSB+:LEN_BITS];
-      s1_addr   <= mq_data[MQ_ADDR_LSB+:ADDR_BITS];
+      s1_op      <= mq_op;
+      s1_family  <= mq_data[MQ_FAMILY_LSB];
+      s1_vrf     <= mq_data[MQ_VRF_LSB+:VRF_BITS];
+      s1_len     <= mq_data[MQ_LEN_LSB+:LEN_BITS];
+      s1_addr    <= mq_data[MQ_ADDR_LSB+:ADDR_BITS];
+      s1_acl_key <= mq_data[MQ_ACL_KEY_LSB+:ACL_KEY_BITS];
     end
     s1_mask      <= mq_data[MQ_MASK_LSB+:NUM_BANKS];
     s1_sets      <= mq_data[MQ_SETS_LSB+:SETS_BITS];
@@ -269,6 +332,8 @@ module wtn_slot_pipe #(
     s1_evalid    <= mq_data[MQ_EVALID_LSB];
     s1_ovf_idx   <= mq_data[MQ_OVF_IDX_LSB+:OVF_IDX_BITS];
     s1_initdef   <= mq_data[MQ_INITDEF_LSB];
+    s1_prio      <= mq_data[MQ_PRIO_LSB+:PRIORITY_BITS];
+    s1_acl_idx   <= mq_data[MQ_ACL_IDX_LSB+:ACL_OVF_IDX_BITS];
   end
 
   // Write row encoding and occupancy change
@@ -341,6 +406,9 @@ module wtn_slot_pipe #(
     s2_initdef   <= s1_initdef;
     s2_enabled   <= s1_enabled;
     s2_occ_delta <= s1_occ_delta;
+    s2_acl_key   <= s1_acl_key;
+    s2_prio      <= s1_prio;
+    s2_acl_idx   <= s1_acl_idx;
   end
 
   // Written bank and its set
@@ -389,6 +457,9 @@ module wtn_slot_pipe #(
     s3_occ_delta    <= s2_occ_delta;
     s3_written_bank <= s2_written_bank;
     s3_written_set  <= s2_written_set;
+    s3_acl_key      <= s2_acl_key;
+    s3_prio         <= s2_prio;
+    s3_acl_idx      <= s2_acl_idx;
   end
 
   // Flush and pending checks
@@ -401,18 +472,25 @@ module wtn_slot_pipe #(
     end
   end
 
+  wire [ACL_ID_BITS-1:0] s3_acl_table = s3_acl_key[ACLK_TABLE_LSB+:ACL_ID_BITS];
   wire flush_hit = flush_active_reg && (flush_vrf_reg == s3_vrf);
+  wire acl_flush_hit = acl_flush_active_reg && (acl_flush_table_reg == s3_acl_table);
   wire s3_force_miss = !s3_enabled || !enabled || flush_hit;
+  wire s3_acl_force_miss = !s3_enabled || !enabled || acl_flush_hit;
   wire s3_hide = pending_active_reg && (pending_family_reg == s3_family) &&
       (pending_vrf_reg == s3_vrf) && (((s3_addr ^ pending_addr_reg) & pending_mask) == {ADDR_BITS{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      flush_active_reg   <= 1'b0;
-      pending_active_reg <= 1'b0;
+      flush_active_reg     <= 1'b0;
+      pending_active_reg   <= 1'b0;
+      acl_flush_active_reg <= 1'b0;
     end else if (s3_valid && !s3_search) begin
       if (s3_op == MOP_FLUSH) begin
         flush_active_reg <= s3_evalid;
+      end
+      if (s3_op == MOP_ACL_FLUSH) begin
+        acl_flush_active_reg <= s3_evalid;
       end
       if (s3_op == MOP_PENDING) begin
         pending_active_reg <= s3_evalid;
@@ -430,6 +508,9 @@ module wtn_slot_pipe #(
       pending_len_reg    <= s3_len;
       pending_addr_reg   <= s3_addr;
     end
+    if (s3_valid && !s3_search && s3_op == MOP_ACL_FLUSH) begin
+      acl_flush_table_reg <= s3_acl_table;
+    end
   end
 
   // Stage 4
@@ -442,17 +523,22 @@ module wtn_slot_pipe #(
   end
 
   always @(posedge clk) begin
-    s4_search     <= s3_search;
-    s4_op         <= s3_op;
-    s4_agent      <= s3_agent;
-    s4_family     <= s3_family;
-    s4_vrf        <= s3_vrf;
-    s4_len        <= s3_len;
-    s4_tag        <= s3_tag;
-    s4_class_tag  <= s3_class_tag;
-    s4_force_miss <= s3_search && s3_force_miss;
-    s4_hide_valid <= s3_search && s3_hide;
-    s4_hide_len   <= pending_len_reg;
+    s4_search         <= s3_search;
+    s4_op             <= s3_op;
+    s4_agent          <= s3_agent;
+    s4_family         <= s3_family;
+    s4_vrf            <= s3_vrf;
+    s4_len            <= s3_len;
+    s4_tag            <= s3_tag;
+    s4_class_tag      <= s3_class_tag;
+    s4_force_miss     <= s3_search && s3_force_miss;
+    s4_hide_valid     <= s3_search && s3_hide;
+    s4_hide_len       <= pending_len_reg;
+    s4_addr           <= s3_addr;
+    s4_acl_key        <= s3_acl_key;
+    s4_sport_hit      <= s3_sport_hit;
+    s4_dport_hit      <= s3_dport_hit;
+    s4_acl_force_miss <= s3_search && s3_acl_force_miss;
   end
 
   // Stage 5
@@ -465,17 +551,22 @@ module wtn_slot_pipe #(
   end
 
   always @(posedge clk) begin
-    s5_search     <= s4_search;
-    s5_op         <= s4_op;
-    s5_agent      <= s4_agent;
-    s5_family     <= s4_family;
-    s5_vrf        <= s4_vrf;
-    s5_len        <= s4_len;
-    s5_tag        <= s4_tag;
-    s5_class_tag  <= s4_class_tag;
-    s5_force_miss <= s4_force_miss;
-    s5_hide_valid <= s4_hide_valid;
-    s5_hide_len   <= s4_hide_len;
+    s5_search         <= s4_search;
+    s5_op             <= s4_op;
+    s5_agent          <= s4_agent;
+    s5_family         <= s4_family;
+    s5_vrf            <= s4_vrf;
+    s5_len            <= s4_len;
+    s5_tag            <= s4_tag;
+    s5_class_tag      <= s4_class_tag;
+    s5_force_miss     <= s4_force_miss;
+    s5_hide_valid     <= s4_hide_valid;
+    s5_hide_len       <= s4_hide_len;
+    s5_addr           <= s4_addr;
+    s5_acl_key        <= s4_acl_key;
+    s5_sport_hit      <= s4_sport_hit;
+    s5_dport_hit      <= s4_dport_hit;
+    s5_acl_force_miss <= s4_acl_force_miss;
   end
 
   // Stages 6 and 7
@@ -490,19 +581,21 @@ module wtn_slot_pipe #(
   end
 
   always @(posedge clk) begin
-    s6_search     <= s5_search;
-    s6_op         <= s5_op;
-    s6_agent      <= s5_agent;
-    s6_family     <= s5_family;
-    s6_tag        <= s5_tag;
-    s6_force_miss <= s5_force_miss;
+    s6_search         <= s5_search;
+    s6_op             <= s5_op;
+    s6_agent          <= s5_agent;
+    s6_family         <= s5_family;
+    s6_tag            <= s5_tag;
+    s6_force_miss     <= s5_force_miss;
+    s6_acl_force_miss <= s5_acl_force_miss;
 
-    s7_search     <= s6_search;
-    s7_op         <= s6_op;
-    s7_agent      <= s6_agent;
-    s7_family     <= s6_family;
-    s7_tag        <= s6_tag;
-    s7_force_miss <= s6_force_miss;
+    s7_search         <= s6_search;
+    s7_op             <= s6_op;
+    s7_agent          <= s6_agent;
+    s7_family         <= s6_family;
+    s7_tag            <= s6_tag;
+    s7_force_miss     <= s6_force_miss;
+    s7_acl_force_miss <= s6_acl_force_miss;
   end
 
   // Searches in flight, for STATUS.idle

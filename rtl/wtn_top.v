@@ -93,22 +93,6 @@ module wtn_top #(
   localparam [CREDIT_BITS-1:0] CREDIT_MAX = RESULT_FIFO_DEPTH;
   localparam BANK_SLOTS = NUM_BANKS * WAYS;
 
-  // ACL lookup: the ports are in place, the ACL search path is not yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [V6_BITS+ACL_ID_BITS+40:0] acl_search_unused = {
-    s_search_src_addr,
-    s_search_proto,
-    s_search_sport,
-    s_search_dport,
-    s_search_l4_valid,
-    s_search_acl_id
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign m_result_acl_hit      = 1'b0;
-  assign m_result_acl_result   = {NH_BITS{1'b0}};
-  assign m_result_acl_priority = 16'd0;
-  assign m_result_acl_error    = 1'b0;
-
   // Configuration and status
   wire [NUM_CLASSES*CC_BITS-1:0] class_cfg;
   wire [NUM_BANKS*BO_BITS-1:0] bank_owner;
@@ -121,6 +105,7 @@ module wtn_top #(
   wire cmd_busy;
   wire pipe_empty;
   wire [OVF_CNT_BITS-1:0] ovf_count;
+  wire [ACL_OVF_CNT_BITS-1:0] acl_ovf_count;
 
   // Fault queue and error events
   wire fault_valid;
@@ -141,6 +126,8 @@ module wtn_top #(
   wire res_push;
   wire res_hit;
   wire res_err;
+  wire res_acl_hit;
+  wire res_acl_err;
   wire cpl_count_valid;
   wire [3:0] cpl_count_status;
 
@@ -277,6 +264,7 @@ module wtn_top #(
   wire [NUM_BANKS-1:0] s1_mask;
   wire [SETS_BITS-1:0] s1_sets;
   wire s1_enabled;
+  wire [ACL_KEY_BITS-1:0] s1_acl_key;
 
   wire s3_valid;
   wire s3_search;
@@ -301,6 +289,11 @@ module wtn_top #(
   wire [NUM_BANKS-1:0] s3_we;
   wire [SETS_BITS-1:0] s3_set;
   wire [CLASS_TAG_BITS-1:0] s3_class_tag;
+  wire [ACL_KEY_BITS-1:0] s3_acl_key;
+  wire [PRIORITY_BITS-1:0] s3_prio;
+  wire [ACL_OVF_IDX_BITS-1:0] s3_acl_idx;
+  wire [RANGE_CHECKERS-1:0] s3_sport_hit;
+  wire [RANGE_CHECKERS-1:0] s3_dport_hit;
 
   wire s5_valid;
   wire s5_search;
@@ -311,6 +304,10 @@ module wtn_top #(
   wire [CLASS_TAG_BITS-1:0] s5_class_tag;
   wire s5_hide_valid;
   wire [LEN_BITS-1:0] s5_hide_len;
+  wire [ADDR_BITS-1:0] s5_addr;
+  wire [ACL_KEY_BITS-1:0] s5_acl_key;
+  wire [RANGE_CHECKERS-1:0] s5_sport_hit;
+  wire [RANGE_CHECKERS-1:0] s5_dport_hit;
 
   wire s7_valid;
   wire s7_search;
@@ -319,6 +316,7 @@ module wtn_top #(
   wire s7_family;
   wire [SEARCH_TAG_BITS-1:0] s7_tag;
   wire s7_force_miss;
+  wire s7_acl_force_miss;
 
   wtn_slot_pipe #(
       .NUM_BANKS     (NUM_BANKS),
@@ -334,64 +332,85 @@ module wtn_top #(
       .RANGE_CHECKERS(RANGE_CHECKERS),
       .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_pipe (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .enabled        (enabled),
-      .issue_search   (issue_search),
-      .issue_maint    (issue_maint),
-      .issue_agent    (issue_agent),
-      .search_vrf     (s_search_vrf),
-      .search_family  (s_search_family),
-      .search_addr    (s_search_addr),
-      .search_tag     (s_search_tag),
-      .mq_data        (issue_data),
-      .s1_valid       (s1_valid),
-      .s1_search      (s1_search),
-      .s1_op          (s1_op),
-      .s1_family      (s1_family),
-      .s1_vrf         (s1_vrf),
-      .s1_addr        (s1_addr),
-      .s1_mask        (s1_mask),
-      .s1_sets        (s1_sets),
-      .s1_enabled     (s1_enabled),
-      .s3_valid       (s3_valid),
-      .s3_search      (s3_search),
-      .s3_op          (s3_op),
-      .s3_family      (s3_family),
-      .s3_vrf         (s3_vrf),
-      .s3_len         (s3_len),
-      .s3_addr        (s3_addr),
-      .s3_mask        (s3_mask),
-      .s3_first_set   (s3_first_set),
-      .s3_row         (s3_row),
-      .s3_raw         (s3_raw),
-      .s3_nh          (s3_nh),
-      .s3_evalid      (s3_evalid),
-      .s3_ovf_idx     (s3_ovf_idx),
-      .s3_initdef     (s3_initdef),
-      .s3_occ_delta   (s3_occ_delta),
-      .s3_written_bank(s3_written_bank),
-      .s3_written_set (s3_written_set),
-      .s3_class_tag   (s3_class_tag),
-      .s3_enabled     (s3_enabled),
-      .s5_valid       (s5_valid),
-      .s5_search      (s5_search),
-      .s5_op          (s5_op),
-      .s5_family      (s5_family),
-      .s5_vrf         (s5_vrf),
-      .s5_len         (s5_len),
-      .s5_class_tag   (s5_class_tag),
-      .s5_hide_valid  (s5_hide_valid),
-      .s5_hide_len    (s5_hide_len),
-      .s7_valid       (s7_valid),
-      .s7_search      (s7_search),
-      .s7_op          (s7_op),
-      .s7_agent       (s7_agent),
-      .s7_family      (s7_family),
-      .s7_tag         (s7_tag),
-      .s7_force_miss  (s7_force_miss),
-      .pipe_empty     (pipe_empty)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .enabled          (enabled),
+      .issue_search     (issue_search),
+      .issue_maint      (issue_maint),
+      .issue_agent      (issue_agent),
+      .search_vrf       (s_search_vrf),
+      .search_family    (s_search_family),
+      .search_addr      (s_search_addr),
+      .search_tag       (s_search_tag),
+      .search_src_addr  (s_search_src_addr),
+      .search_proto     (s_search_proto),
+      .search_sport     (s_search_sport),
+      .search_dport     (s_search_dport),
+      .search_l4_valid  (s_search_l4_valid),
+      .search_acl_id    (s_search_acl_id),
+      .mq_data          (issue_data),
+      .s1_valid         (s1_valid),
+      .s1_search        (s1_search),
+      .s1_op            (s1_op),
+      .s1_family        (s1_family),
+      .s1_vrf           (s1_vrf),
+      .s1_addr          (s1_addr),
+      .s1_mask          (s1_mask),
+      .s1_sets          (s1_sets),
+      .s1_enabled       (s1_enabled),
+      .s1_acl_key       (s1_acl_key),
+      .s3_valid         (s3_valid),
+      .s3_search        (s3_search),
+      .s3_op            (s3_op),
+      .s3_family        (s3_family),
+      .s3_vrf           (s3_vrf),
+      .s3_len           (s3_len),
+      .s3_addr          (s3_addr),
+      .s3_mask          (s3_mask),
+      .s3_first_set     (s3_first_set),
+      .s3_row           (s3_row),
+      .s3_raw           (s3_raw),
+      .s3_nh            (s3_nh),
+      .s3_evalid        (s3_evalid),
+      .s3_ovf_idx       (s3_ovf_idx),
+      .s3_initdef       (s3_initdef),
+      .s3_occ_delta     (s3_occ_delta),
+      .s3_written_bank  (s3_written_bank),
+      .s3_written_set   (s3_written_set),
+      .s3_class_tag     (s3_class_tag),
+      .s3_enabled       (s3_enabled),
+      .s3_acl_key       (s3_acl_key),
+      .s3_prio          (s3_prio),
+      .s3_acl_idx       (s3_acl_idx),
+      .s3_sport_hit     (s3_sport_hit),
+      .s3_dport_hit     (s3_dport_hit),
+      .s5_valid         (s5_valid),
+      .s5_search        (s5_search),
+      .s5_op            (s5_op),
+      .s5_family        (s5_family),
+      .s5_vrf           (s5_vrf),
+      .s5_len           (s5_len),
+      .s5_class_tag     (s5_class_tag),
+      .s5_hide_valid    (s5_hide_valid),
+      .s5_hide_len      (s5_hide_len),
+      .s5_addr          (s5_addr),
+      .s5_acl_key       (s5_acl_key),
+      .s5_sport_hit     (s5_sport_hit),
+      .s5_dport_hit     (s5_dport_hit),
+      .s7_valid         (s7_valid),
+      .s7_search        (s7_search),
+      .s7_op            (s7_op),
+      .s7_agent         (s7_agent),
+      .s7_family        (s7_family),
+      .s7_tag           (s7_tag),
+      .s7_force_miss    (s7_force_miss),
+      .s7_acl_force_miss(s7_acl_force_miss),
+      .pipe_empty       (pipe_empty)
   );
+
+  // Checker hits, until wtn_key forms them
+  assign s3_sport_hit = {RANGE_CHECKERS{1'b0}};
+  assign s3_dport_hit = {RANGE_CHECKERS{1'b0}};
 
   // Key formation
   wtn_key #(
@@ -476,6 +495,16 @@ module wtn_top #(
   wire [7:0] s7_unc_count;
   wire [MR_ROWS_BITS-1:0] s7_mrsp_rows;
   wire [NUM_BANKS-1:0] s7_mrsp_read;
+  wire [NUM_BANKS-1:0] s7_acl_bank_hit;
+  wire [NUM_BANKS*PRIORITY_BITS-1:0] s7_acl_bank_prio;
+  wire [NUM_BANKS*NH_BITS-1:0] s7_acl_bank_result;
+  wire s7_acl_error;
+
+  // ACL bank results, until wtn_cmp compares rules
+  assign s7_acl_bank_hit = {NUM_BANKS{1'b0}};
+  assign s7_acl_bank_prio = {(NUM_BANKS * PRIORITY_BITS) {1'b0}};
+  assign s7_acl_bank_result = {(NUM_BANKS * NH_BITS) {1'b0}};
+  assign s7_acl_error = 1'b0;
 
   wtn_cmp #(
       .NUM_BANKS     (NUM_BANKS),
@@ -581,6 +610,68 @@ module wtn_top #(
       .count       (ovf_count)
   );
 
+  // ACL overflow store
+  wire s7_acl_ovf_hit;
+  wire [PRIORITY_BITS-1:0] s7_acl_ovf_prio;
+  wire [NH_BITS-1:0] s7_acl_ovf_result;
+  wire s7_aovf_exact_hit;
+  wire s7_aovf_free_hit;
+  wire [ACL_OVF_IDX_BITS-1:0] s7_aovf_free_idx;
+  wire [ACL_OVF_CNT_BITS-1:0] s7_aovf_count;
+  wire s7_aovf_rd_valid;
+  wire s7_aovf_rd_family;
+  wire [LEN_BITS-1:0] s7_aovf_rd_len;
+  wire [ADDR_BITS-1:0] s7_aovf_rd_addr;
+  wire [ACL_KEY_BITS-1:0] s7_aovf_rd_key;
+  wire [PRIORITY_BITS-1:0] s7_aovf_rd_prio;
+  wire [NH_BITS-1:0] s7_aovf_rd_result;
+
+  wtn_acl_ovf #(
+      .NUM_BANKS     (NUM_BANKS),
+      .SET_BITS      (SET_BITS),
+      .WAYS          (WAYS),
+      .V4_BITS       (V4_BITS),
+      .V6_BITS       (V6_BITS),
+      .VRF_BITS      (VRF_BITS),
+      .NH_BITS       (NH_BITS),
+      .OVF_DEPTH     (OVF_DEPTH),
+      .REPAIR_DEPTH  (REPAIR_DEPTH),
+      .ACL_ID_BITS   (ACL_ID_BITS),
+      .RANGE_CHECKERS(RANGE_CHECKERS),
+      .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
+  ) u_acl_ovf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .s3_valid    (s3_valid),
+      .s3_search   (s3_search),
+      .s3_op       (s3_op),
+      .s3_family   (s3_family),
+      .s3_len      (s3_len),
+      .s3_addr     (s3_addr),
+      .s3_nh       (s3_nh),
+      .s3_evalid   (s3_evalid),
+      .s3_acl_key  (s3_acl_key),
+      .s3_prio     (s3_prio),
+      .s3_acl_idx  (s3_acl_idx),
+      .s3_sport_hit(s3_sport_hit),
+      .s3_dport_hit(s3_dport_hit),
+      .s7_hit      (s7_acl_ovf_hit),
+      .s7_prio     (s7_acl_ovf_prio),
+      .s7_result   (s7_acl_ovf_result),
+      .s7_exact_hit(s7_aovf_exact_hit),
+      .s7_free_hit (s7_aovf_free_hit),
+      .s7_free_idx (s7_aovf_free_idx),
+      .s7_count    (s7_aovf_count),
+      .s7_rd_valid (s7_aovf_rd_valid),
+      .s7_rd_family(s7_aovf_rd_family),
+      .s7_rd_len   (s7_aovf_rd_len),
+      .s7_rd_addr  (s7_aovf_rd_addr),
+      .s7_rd_key   (s7_aovf_rd_key),
+      .s7_rd_prio  (s7_aovf_rd_prio),
+      .s7_rd_result(s7_aovf_rd_result),
+      .count       (acl_ovf_count)
+  );
+
   // Arbitration, default table and result FIFO
   wire s7_def_valid;
   wire [NH_BITS-1:0] s7_def_nh;
@@ -620,45 +711,59 @@ module wtn_top #(
       .RANGE_CHECKERS(RANGE_CHECKERS),
       .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_arb (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s3_valid      (s3_table_valid),
-      .s3_search     (s3_search),
-      .s3_op         (s3_op),
-      .s3_family     (s3_family),
-      .s3_vrf        (s3_table_vrf),
-      .s3_nh         (s3_nh),
-      .s3_evalid     (s3_evalid),
-      .s3_initdef    (s3_initdef),
-      .s7_valid      (s7_valid),
-      .s7_search     (s7_search),
-      .s7_tag        (s7_tag),
-      .s7_force_miss (s7_force_miss),
-      .s7_family     (s7_family),
-      .s7_bank_hit   (s7_bank_hit),
-      .s7_bank_len   (s7_bank_len),
-      .s7_bank_nh    (s7_bank_nh),
-      .s7_error      (s7_error),
-      .s7_ovf_hit    (s7_ovf_hit),
-      .s7_ovf_len    (s7_ovf_len),
-      .s7_ovf_nh     (s7_ovf_nh),
-      .def_rsp_valid (s7_def_valid),
-      .def_rsp_nh    (s7_def_nh),
-      .def_rsp_err   (s7_def_err),
-      .def_rpt_valid (def_rpt_valid),
-      .def_rpt_vrf   (def_rpt_vrf),
-      .def_rpt_err   (def_rpt_err),
-      .def_rpt_syn   (def_rpt_syn),
-      .m_result_valid(m_result_valid),
-      .m_result_ready(m_result_ready),
-      .m_result_tag  (m_result_tag),
-      .m_result_hit  (m_result_hit),
-      .m_result_len  (m_result_len),
-      .m_result_nh   (m_result_nh),
-      .m_result_error(m_result_error),
-      .res_push      (res_push),
-      .res_hit       (res_hit),
-      .res_err       (res_err)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s3_valid             (s3_table_valid),
+      .s3_search            (s3_search),
+      .s3_op                (s3_op),
+      .s3_family            (s3_family),
+      .s3_vrf               (s3_table_vrf),
+      .s3_nh                (s3_nh),
+      .s3_evalid            (s3_evalid),
+      .s3_initdef           (s3_initdef),
+      .s7_valid             (s7_valid),
+      .s7_search            (s7_search),
+      .s7_tag               (s7_tag),
+      .s7_force_miss        (s7_force_miss),
+      .s7_family            (s7_family),
+      .s7_bank_hit          (s7_bank_hit),
+      .s7_bank_len          (s7_bank_len),
+      .s7_bank_nh           (s7_bank_nh),
+      .s7_error             (s7_error),
+      .s7_ovf_hit           (s7_ovf_hit),
+      .s7_ovf_len           (s7_ovf_len),
+      .s7_ovf_nh            (s7_ovf_nh),
+      .s7_acl_force_miss    (s7_acl_force_miss),
+      .s7_acl_bank_hit      (s7_acl_bank_hit),
+      .s7_acl_bank_prio     (s7_acl_bank_prio),
+      .s7_acl_bank_result   (s7_acl_bank_result),
+      .s7_acl_error         (s7_acl_error),
+      .s7_acl_ovf_hit       (s7_acl_ovf_hit),
+      .s7_acl_ovf_prio      (s7_acl_ovf_prio),
+      .s7_acl_ovf_result    (s7_acl_ovf_result),
+      .def_rsp_valid        (s7_def_valid),
+      .def_rsp_nh           (s7_def_nh),
+      .def_rsp_err          (s7_def_err),
+      .def_rpt_valid        (def_rpt_valid),
+      .def_rpt_vrf          (def_rpt_vrf),
+      .def_rpt_err          (def_rpt_err),
+      .def_rpt_syn          (def_rpt_syn),
+      .m_result_valid       (m_result_valid),
+      .m_result_ready       (m_result_ready),
+      .m_result_tag         (m_result_tag),
+      .m_result_hit         (m_result_hit),
+      .m_result_len         (m_result_len),
+      .m_result_nh          (m_result_nh),
+      .m_result_error       (m_result_error),
+      .m_result_acl_hit     (m_result_acl_hit),
+      .m_result_acl_result  (m_result_acl_result),
+      .m_result_acl_priority(m_result_acl_priority),
+      .m_result_acl_error   (m_result_acl_error),
+      .res_push             (res_push),
+      .res_hit              (res_hit),
+      .res_err              (res_err),
+      .res_acl_hit          (res_acl_hit),
+      .res_acl_err          (res_acl_err)
   );
 
   // Maintenance response
@@ -683,17 +788,27 @@ module wtn_top #(
   assign mrsp_data[MR_DEF_NH_LSB+:NH_BITS] = s7_def_nh;
   assign mrsp_data[MR_DEF_ERR_LSB+:2] = s7_def_err;
   assign mrsp_data[MR_SETS_LSB+:SETS_BITS] = s7_rpt_sets;
-  // ACL overflow fields: no ACL overflow store yet
-  assign mrsp_data[MR_BITS-1:MR_AOVF_EXACT] = {(MR_BITS - MR_AOVF_EXACT) {1'b0}};
+  assign mrsp_data[MR_AOVF_EXACT] = s7_aovf_exact_hit;
+  assign mrsp_data[MR_AOVF_FREE] = s7_aovf_free_hit;
+  assign mrsp_data[MR_AOVF_FIDX_LSB+:ACL_OVF_IDX_BITS] = s7_aovf_free_idx;
+  assign mrsp_data[MR_AOVF_CNT_LSB+:ACL_OVF_CNT_BITS] = s7_aovf_count;
+  assign mrsp_data[MR_AOE_VALID] = s7_aovf_rd_valid;
+  assign mrsp_data[MR_AOE_FAMILY] = s7_aovf_rd_family;
+  assign mrsp_data[MR_AOE_LEN_LSB+:LEN_BITS] = s7_aovf_rd_len;
+  assign mrsp_data[MR_AOE_ADDR_LSB+:ADDR_BITS] = s7_aovf_rd_addr;
+  assign mrsp_data[MR_AOE_KEY_LSB+:ACL_KEY_BITS] = s7_aovf_rd_key;
+  assign mrsp_data[MR_AOE_PRIO_LSB+:PRIORITY_BITS] = s7_aovf_rd_prio;
+  assign mrsp_data[MR_AOE_RES_LSB+:NH_BITS] = s7_aovf_rd_result;
 
-  // Occupancy per class
+  // Occupancy per class, route and ACL
   reg [NUM_CLASSES*OCC_BITS-1:0] class_occ_reg;
+  reg [NUM_ACL_CLASSES*OCC_BITS-1:0] acl_occ_reg;
   wire [BO_BITS-1:0] written_owner = bank_owner[s3_written_bank*BO_BITS+:BO_BITS];
+  wire written_acl = written_owner[BO_ACL_BIT];
   wire [CLASS_BITS-1:0] written_class = written_owner[CLASS_BITS-1:0];
   wire s3_maint = s3_valid && !s3_search;
   wire occ_clear = s3_maint && s3_op == MOP_INIT_ROW && s3_first_set == {SET_BITS{1'b0}};
-  wire occ_move = s3_maint && s3_op == MOP_WRITE_ROW && written_owner[BO_BITS-1] &&
-      !written_owner[BO_ACL_BIT];
+  wire occ_move = s3_maint && s3_op == MOP_WRITE_ROW && written_owner[BO_BITS-1];
   wire [OCC_BITS-1:0] occ_delta = {
     {(OCC_BITS - DELTA_BITS) {s3_occ_delta[DELTA_BITS-1]}}, s3_occ_delta
   };
@@ -704,10 +819,26 @@ module wtn_top #(
       class_occ_reg <= {(NUM_CLASSES * OCC_BITS) {1'b0}};
     end else if (occ_clear) begin
       class_occ_reg <= {(NUM_CLASSES * OCC_BITS) {1'b0}};
-    end else if (occ_move) begin
+    end else if (occ_move && !written_acl) begin
       for (c = 0; c < NUM_CLASSES; c = c + 1) begin
         if (written_class == c[CLASS_BITS-1:0]) begin
           class_occ_reg[c*OCC_BITS+:OCC_BITS] <= class_occ_reg[c*OCC_BITS+:OCC_BITS] + occ_delta;
+        end
+      end
+    end
+  end
+
+  // Owner classes 12 to 15 fail the enable check, so the ACL counters only
+  // look at classes 8 to 11
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acl_occ_reg <= {(NUM_ACL_CLASSES * OCC_BITS) {1'b0}};
+    end else if (occ_clear) begin
+      acl_occ_reg <= {(NUM_ACL_CLASSES * OCC_BITS) {1'b0}};
+    end else if (occ_move && written_acl) begin
+      for (c = 0; c < NUM_ACL_CLASSES; c = c + 1) begin
+        if (written_class == c[CLASS_BITS-1:0]) begin
+          acl_occ_reg[c*OCC_BITS+:OCC_BITS] <= acl_occ_reg[c*OCC_BITS+:OCC_BITS] + occ_delta;
         end
       end
     end

@@ -17,11 +17,19 @@ module wtn_arb_chk #(
     input                         s7_ovf_hit,
     input [                  7:0] s7_ovf_len,
     input [          NH_BITS-1:0] s7_ovf_nh,
+    input                         s7_acl_force_miss,
+    input [        NUM_BANKS-1:0] s7_acl_bank_hit,
+    input [     NUM_BANKS*16-1:0] s7_acl_bank_prio,
+    input [NUM_BANKS*NH_BITS-1:0] s7_acl_bank_result,
+    input                         s7_acl_error,
+    input                         s7_acl_ovf_hit,
+    input [                 15:0] s7_acl_ovf_prio,
+    input [          NH_BITS-1:0] s7_acl_ovf_result,
     input [                  1:0] s7_def_hit,
     input [        2*NH_BITS-1:0] s7_def_nh,
     input [                  1:0] s7_def_err,
     input                         s11_valid,
-    input [ 16+1+8+NH_BITS+1-1:0] s11_result,
+    input [16+1+8+NH_BITS+1+1+NH_BITS+16+1-1:0] s11_result,
     input                         push,
     input                         fifo_ready,
     input                         m_result_valid,
@@ -29,9 +37,14 @@ module wtn_arb_chk #(
     input                         m_result_hit,
     input [                  7:0] m_result_len,
     input [          NH_BITS-1:0] m_result_nh,
+    input                         m_result_acl_hit,
+    input [          NH_BITS-1:0] m_result_acl_result,
+    input [                 15:0] m_result_acl_priority,
     input                         res_push,
     input                         res_hit,
-    input                         res_err
+    input                         res_err,
+    input                         res_acl_hit,
+    input                         res_acl_err
 );
 
   // The top keeps one FIFO entry per search in flight, so a push never stalls
@@ -45,12 +58,14 @@ module wtn_arb_chk #(
 
   // Longest match in cycle 7: banks in order with the lowest bank on a tie,
   // the overflow store only when strictly longer, then the family's default
-  localparam RESULT_BITS = 16 + 1 + 8 + NH_BITS + 1;
+  localparam ROUTE_BITS = 16 + 1 + 8 + NH_BITS + 1;
+  localparam ACL_BITS = 1 + NH_BITS + 16 + 1;
+  localparam RESULT_BITS = ROUTE_BITS + ACL_BITS;
 
   logic                   best_hit;
   logic [            7:0] best_len;
   logic [    NH_BITS-1:0] best_nh;
-  logic [RESULT_BITS-1:0] expected;
+  logic [ ROUTE_BITS-1:0] expected;
 
   always_comb begin
     best_hit = 1'b0;
@@ -77,11 +92,45 @@ module wtn_arb_chk #(
     expected[0] = s7_error || s7_def_err[s7_family];
   end
 
+  // Highest priority in cycle 7: banks in order with the lowest bank on a
+  // tie, the ACL overflow store only when strictly higher
+  logic                acl_best_hit;
+  logic [        15:0] acl_best_prio;
+  logic [ NH_BITS-1:0] acl_best_result;
+  logic [ACL_BITS-1:0] acl_expected;
+
+  always_comb begin
+    acl_best_hit = 1'b0;
+    acl_best_prio = '0;
+    acl_best_result = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (s7_acl_bank_hit[bank] &&
+          (!acl_best_hit || s7_acl_bank_prio[bank*16+:16] > acl_best_prio)) begin
+        acl_best_hit = 1'b1;
+        acl_best_prio = s7_acl_bank_prio[bank*16+:16];
+        acl_best_result = s7_acl_bank_result[bank*NH_BITS+:NH_BITS];
+      end
+    end
+    if (s7_acl_ovf_hit && (!acl_best_hit || s7_acl_ovf_prio > acl_best_prio)) begin
+      acl_best_hit = 1'b1;
+      acl_best_prio = s7_acl_ovf_prio;
+      acl_best_result = s7_acl_ovf_result;
+    end
+    if (s7_acl_force_miss) acl_expected = {1'b0, {NH_BITS{1'b0}}, 16'd0, s7_acl_error};
+    else acl_expected = {acl_best_hit, acl_best_result, acl_best_prio, s7_acl_error};
+  end
+
   // Every search's result enters the FIFO four cycles later, as expected
   a_longest :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s7_valid && s7_search |-> ##4 s11_valid && s11_result == $past(
+      s7_valid && s7_search |-> ##4 s11_valid && s11_result[RESULT_BITS-1-:ROUTE_BITS] == $past(
       expected, 4
+  ));
+
+  a_highest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s7_valid && s7_search |-> ##4 s11_valid && s11_result[ACL_BITS-1:0] == $past(
+      acl_expected, 4
   ));
 
   a_push_searched :
@@ -91,7 +140,8 @@ module wtn_arb_chk #(
 
   // Counter strobes only with a push
   a_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n) (res_hit || res_err) |-> res_push);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (res_hit || res_err || res_acl_hit || res_acl_err) |-> res_push);
 
   // Valid never drops without a handshake
   a_valid_hold :
@@ -122,6 +172,14 @@ bind wtn_arb wtn_arb_chk #(
     .s7_ovf_hit    (s7_ovf_hit),
     .s7_ovf_len    (s7_ovf_len),
     .s7_ovf_nh     (s7_ovf_nh),
+    .s7_acl_force_miss(s7_acl_force_miss),
+    .s7_acl_bank_hit(s7_acl_bank_hit),
+    .s7_acl_bank_prio(s7_acl_bank_prio),
+    .s7_acl_bank_result(s7_acl_bank_result),
+    .s7_acl_error  (s7_acl_error),
+    .s7_acl_ovf_hit(s7_acl_ovf_hit),
+    .s7_acl_ovf_prio(s7_acl_ovf_prio),
+    .s7_acl_ovf_result(s7_acl_ovf_result),
     .s7_def_hit    (s7_def_hit_reg),
     .s7_def_nh     (s7_def_nh_reg),
     .s7_def_err    (s7_def_err_reg),
@@ -134,7 +192,12 @@ bind wtn_arb wtn_arb_chk #(
     .m_result_hit  (m_result_hit),
     .m_result_len  (m_result_len),
     .m_result_nh   (m_result_nh),
+    .m_result_acl_hit(m_result_acl_hit),
+    .m_result_acl_result(m_result_acl_result),
+    .m_result_acl_priority(m_result_acl_priority),
     .res_push      (res_push),
     .res_hit       (res_hit),
-    .res_err       (res_err)
+    .res_err       (res_err),
+    .res_acl_hit   (res_acl_hit),
+    .res_acl_err   (res_acl_err)
 );

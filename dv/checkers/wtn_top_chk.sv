@@ -22,6 +22,12 @@ module wtn_top_chk #(
     input logic                s_search_family,
     input logic [ V6_BITS-1:0] s_search_addr,
     input logic [        15:0] s_search_tag,
+    input logic [ V6_BITS-1:0] s_search_src_addr,
+    input logic [         7:0] s_search_proto,
+    input logic [        15:0] s_search_sport,
+    input logic [        15:0] s_search_dport,
+    input logic                s_search_l4_valid,
+    input logic [ACL_ID_BITS-1:0] s_search_acl_id,
 
     input logic               m_result_valid,
     input logic               m_result_ready,
@@ -30,6 +36,10 @@ module wtn_top_chk #(
     input logic [        7:0] m_result_len,
     input logic [NH_BITS-1:0] m_result_nh,
     input logic               m_result_error,
+    input logic               m_result_acl_hit,
+    input logic [NH_BITS-1:0] m_result_acl_result,
+    input logic [       15:0] m_result_acl_priority,
+    input logic               m_result_acl_error,
 
     input logic        s_cmd_tvalid,
     input logic        s_cmd_tready,
@@ -56,7 +66,8 @@ module wtn_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s_search_valid && !s_search_ready |=> s_search_valid &&
       $stable(
-      {s_search_vrf, s_search_family, s_search_addr, s_search_tag}
+      {s_search_vrf, s_search_family, s_search_addr, s_search_tag, s_search_src_addr,
+       s_search_proto, s_search_sport, s_search_dport, s_search_l4_valid, s_search_acl_id}
   ));
 
   a_cmd_held :
@@ -70,7 +81,8 @@ module wtn_top_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       m_result_valid && !m_result_ready |=> m_result_valid &&
       $stable(
-      {m_result_tag, m_result_hit, m_result_len, m_result_nh, m_result_error}
+      {m_result_tag, m_result_hit, m_result_len, m_result_nh, m_result_error, m_result_acl_hit,
+       m_result_acl_result, m_result_acl_priority, m_result_acl_error}
   ));
 
   a_cpl_held :

@@ -1,4 +1,4 @@
-// Default table, arbitration order, backpressure and latency of wtn_arb
+// Default table, length and priority arbitration, backpressure and latency of wtn_arb
 module tb_wtn_arb #(
     parameter NUM_BANKS    = 16,
     parameter SET_BITS     = 12,
@@ -42,6 +42,14 @@ module tb_wtn_arb #(
   logic s7_ovf_hit;
   logic [LEN_BITS-1:0] s7_ovf_len;
   logic [NH_BITS-1:0] s7_ovf_nh;
+  logic s7_acl_force_miss;
+  logic [NUM_BANKS-1:0] s7_acl_bank_hit;
+  logic [NUM_BANKS*PRIORITY_BITS-1:0] s7_acl_bank_prio;
+  logic [NUM_BANKS*NH_BITS-1:0] s7_acl_bank_result;
+  logic s7_acl_error;
+  logic s7_acl_ovf_hit;
+  logic [PRIORITY_BITS-1:0] s7_acl_ovf_prio;
+  logic [NH_BITS-1:0] s7_acl_ovf_result;
   wire def_rsp_valid;
   wire [NH_BITS-1:0] def_rsp_nh;
   wire [1:0] def_rsp_err;
@@ -56,9 +64,15 @@ module tb_wtn_arb #(
   wire [LEN_BITS-1:0] m_result_len;
   wire [NH_BITS-1:0] m_result_nh;
   wire m_result_error;
+  wire m_result_acl_hit;
+  wire [NH_BITS-1:0] m_result_acl_result;
+  wire [PRIORITY_BITS-1:0] m_result_acl_priority;
+  wire m_result_acl_error;
   wire res_push;
   wire res_hit;
   wire res_err;
+  wire res_acl_hit;
+  wire res_acl_err;
 
   wtn_arb #(
       .NUM_BANKS   (NUM_BANKS),
@@ -96,6 +110,14 @@ module tb_wtn_arb #(
       .s7_ovf_hit    (s7_ovf_hit),
       .s7_ovf_len    (s7_ovf_len),
       .s7_ovf_nh     (s7_ovf_nh),
+      .s7_acl_force_miss(s7_acl_force_miss),
+      .s7_acl_bank_hit(s7_acl_bank_hit),
+      .s7_acl_bank_prio(s7_acl_bank_prio),
+      .s7_acl_bank_result(s7_acl_bank_result),
+      .s7_acl_error  (s7_acl_error),
+      .s7_acl_ovf_hit(s7_acl_ovf_hit),
+      .s7_acl_ovf_prio(s7_acl_ovf_prio),
+      .s7_acl_ovf_result(s7_acl_ovf_result),
       .def_rsp_valid (def_rsp_valid),
       .def_rsp_nh    (def_rsp_nh),
       .def_rsp_err   (def_rsp_err),
@@ -110,9 +132,15 @@ module tb_wtn_arb #(
       .m_result_len  (m_result_len),
       .m_result_nh   (m_result_nh),
       .m_result_error(m_result_error),
+      .m_result_acl_hit(m_result_acl_hit),
+      .m_result_acl_result(m_result_acl_result),
+      .m_result_acl_priority(m_result_acl_priority),
+      .m_result_acl_error(m_result_acl_error),
       .res_push      (res_push),
       .res_hit       (res_hit),
-      .res_err       (res_err)
+      .res_err       (res_err),
+      .res_acl_hit   (res_acl_hit),
+      .res_acl_err   (res_acl_err)
   );
 
   // One slot as the top would issue it
@@ -134,6 +162,14 @@ module tb_wtn_arb #(
     logic ovf_hit;
     logic [LEN_BITS-1:0] ovf_len;
     logic [NH_BITS-1:0] ovf_nh;
+    logic acl_force_miss;
+    logic [NUM_BANKS-1:0] acl_bank_hit;
+    logic [PRIORITY_BITS-1:0] acl_bank_prio[NUM_BANKS];
+    logic [NH_BITS-1:0] acl_bank_result[NUM_BANKS];
+    logic acl_error;
+    logic acl_ovf_hit;
+    logic [PRIORITY_BITS-1:0] acl_ovf_prio;
+    logic [NH_BITS-1:0] acl_ovf_result;
     int issue;
     // Default table as read in cycle 3
     logic [1:0] def_read;
@@ -148,6 +184,10 @@ module tb_wtn_arb #(
     logic [LEN_BITS-1:0] len;
     logic [NH_BITS-1:0] nh;
     logic error;
+    logic acl_hit;
+    logic [NH_BITS-1:0] acl_result;
+    logic [PRIORITY_BITS-1:0] acl_prio;
+    logic acl_error;
     int issue;
   } result_t;
 
@@ -171,6 +211,15 @@ module tb_wtn_arb #(
   int default_hits = 0;
   int ovf_wins = 0;
   int ties = 0;
+  int acl_ties = 0;
+  int acl_ovf_ties = 0;
+  int acl_ovf_wins = 0;
+  int acl_forced = 0;
+  int acl_zero_prio = 0;
+  int push_acl_hits = 0;
+  int push_acl_errs = 0;
+  int exp_acl_hits = 0;
+  int exp_acl_errs = 0;
   int reports = 0;
   int latency_checked = 0;
   int stalls = 0;
@@ -214,11 +263,19 @@ module tb_wtn_arb #(
     slot.ovf_hit = 1'b0;
     slot.ovf_len = '0;
     slot.ovf_nh = '0;
+    slot.acl_force_miss = 1'b0;
+    slot.acl_bank_hit = '0;
+    slot.acl_error = 1'b0;
+    slot.acl_ovf_hit = 1'b0;
+    slot.acl_ovf_prio = '0;
+    slot.acl_ovf_result = '0;
     slot.issue = t;
     slot.def_read = 2'b00;
     for (int b = 0; b < NUM_BANKS; b++) begin
       slot.bank_len[b] = '0;
       slot.bank_nh[b]  = '0;
+      slot.acl_bank_prio[b] = '0;
+      slot.acl_bank_result[b] = '0;
     end
     for (int f = 0; f < 2; f++) begin
       slot.def_valid[f] = 1'b0;
@@ -233,6 +290,33 @@ module tb_wtn_arb #(
     int choices[6] = '{0, 8, 16, 24, 24, 32};
     if (($urandom % 8) == 0) return LEN_BITS'($urandom);
     return LEN_BITS'(choices[$urandom%6]);
+  endfunction
+
+  // Priorities from a short list too, with 0 among them: a rule of priority
+  // 0 still hits
+  function automatic logic [PRIORITY_BITS-1:0] random_prio();
+    int choices[6] = '{0, 5, 100, 100, 65535, 65534};
+    if (($urandom % 8) == 0) return PRIORITY_BITS'($urandom);
+    return PRIORITY_BITS'(choices[$urandom%6]);
+  endfunction
+
+  // ACL inputs of any slot. Maintenance slots get them as well, where they
+  // must have no effect.
+  function automatic void random_acl(ref slot_t slot);
+    slot.acl_force_miss = ($urandom % 16) == 0;
+    slot.acl_error = ($urandom % 16) == 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      slot.acl_bank_hit[b] = ($urandom % 3) == 0;
+      slot.acl_bank_prio[b] = random_prio();
+      slot.acl_bank_result[b] = NH_BITS'($urandom);
+    end
+    slot.acl_ovf_hit = ($urandom % 3) == 0;
+    slot.acl_ovf_prio = random_prio();
+    slot.acl_ovf_result = NH_BITS'($urandom);
+    if (($urandom % 4) == 0) begin
+      slot.acl_bank_hit = '0;
+      slot.acl_ovf_hit  = 1'b0;
+    end
   endfunction
 
   function automatic slot_t random_search(int t);
@@ -258,6 +342,7 @@ module tb_wtn_arb #(
       slot.bank_hit = '0;
       slot.ovf_hit  = 1'b0;
     end
+    random_acl(slot);
     return slot;
   endfunction
 
@@ -275,6 +360,7 @@ module tb_wtn_arb #(
     else if (pick < 8) slot.op = MOP_READ_SETS;
     else if (pick < 9) slot.op = MOP_INIT_ROW;
     else slot.op = MOP_READ_KEY;
+    random_acl(slot);
     return slot;
   endfunction
 
@@ -342,8 +428,42 @@ module tb_wtn_arb #(
       result.nh  = '0;
     end
     result.error = slot.error || slot.def_err[slot.family] != ERR_NONE;
+
+    // Highest priority; the lowest bank wins a tie and the ACL overflow
+    // store only wins when strictly higher
+    result.acl_hit = 1'b0;
+    result.acl_prio = '0;
+    result.acl_result = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (slot.acl_bank_hit[b] && result.acl_hit && slot.acl_bank_prio[b] == result.acl_prio)
+        acl_ties++;
+      if (slot.acl_bank_hit[b] && (!result.acl_hit || slot.acl_bank_prio[b] > result.acl_prio)) begin
+        result.acl_hit = 1'b1;
+        result.acl_prio = slot.acl_bank_prio[b];
+        result.acl_result = slot.acl_bank_result[b];
+      end
+    end
+    if (slot.acl_ovf_hit && result.acl_hit && slot.acl_ovf_prio == result.acl_prio)
+      acl_ovf_ties++;
+    if (slot.acl_ovf_hit && (!result.acl_hit || slot.acl_ovf_prio > result.acl_prio)) begin
+      if (result.acl_hit) acl_ovf_wins++;
+      result.acl_hit = 1'b1;
+      result.acl_prio = slot.acl_ovf_prio;
+      result.acl_result = slot.acl_ovf_result;
+    end
+    if (result.acl_hit && result.acl_prio == 0) acl_zero_prio++;
+    if (slot.acl_force_miss) begin
+      if (result.acl_hit) acl_forced++;
+      result.acl_hit = 1'b0;
+      result.acl_prio = '0;
+      result.acl_result = '0;
+    end
+    result.acl_error = slot.acl_error;
+
     exp_hits += int'(result.hit);
     exp_errs += int'(result.error);
+    exp_acl_hits += int'(result.acl_hit);
+    exp_acl_errs += int'(result.acl_error);
     expected.push_back(result);
   endtask
 
@@ -396,6 +516,16 @@ module tb_wtn_arb #(
     s7_ovf_hit = at7.ovf_hit;
     s7_ovf_len = at7.ovf_len;
     s7_ovf_nh  = at7.ovf_nh;
+    s7_acl_force_miss = at7.acl_force_miss;
+    s7_acl_bank_hit = at7.acl_bank_hit;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      s7_acl_bank_prio[b*PRIORITY_BITS+:PRIORITY_BITS] = at7.acl_bank_prio[b];
+      s7_acl_bank_result[b*NH_BITS+:NH_BITS] = at7.acl_bank_result[b];
+    end
+    s7_acl_error = at7.acl_error;
+    s7_acl_ovf_hit = at7.acl_ovf_hit;
+    s7_acl_ovf_prio = at7.acl_ovf_prio;
+    s7_acl_ovf_result = at7.acl_ovf_result;
   endtask
 
   initial begin
@@ -435,6 +565,10 @@ module tb_wtn_arb #(
         push_errs = 0;
         exp_hits = 0;
         exp_errs = 0;
+        push_acl_hits = 0;
+        push_acl_errs = 0;
+        exp_acl_hits = 0;
+        exp_acl_errs = 0;
       end
 
       // Result port, ready held high in the first half
@@ -455,6 +589,14 @@ module tb_wtn_arb #(
           if (m_result_len !== want.len) fail("len", int'(m_result_len), int'(want.len));
           if (m_result_nh !== want.nh) fail("nh", int'(m_result_nh), int'(want.nh));
           if (m_result_error !== want.error) fail("error", int'(m_result_error), int'(want.error));
+          if (m_result_acl_hit !== want.acl_hit)
+            fail("acl_hit", int'(m_result_acl_hit), int'(want.acl_hit));
+          if (m_result_acl_priority !== want.acl_prio)
+            fail("acl_priority", int'(m_result_acl_priority), int'(want.acl_prio));
+          if (m_result_acl_result !== want.acl_result)
+            fail("acl_result", int'(m_result_acl_result), int'(want.acl_result));
+          if (m_result_acl_error !== want.acl_error)
+            fail("acl_error", int'(m_result_acl_error), int'(want.acl_error));
           if (t <= VRFS + CYCLES / 2) begin
             latency_checked++;
             if (t - want.issue != RESULT_LATENCY) fail("latency", t - want.issue, RESULT_LATENCY);
@@ -465,7 +607,10 @@ module tb_wtn_arb #(
         pushes++;
         push_hits += int'(res_hit);
         push_errs += int'(res_err);
+        push_acl_hits += int'(res_acl_hit);
+        push_acl_errs += int'(res_acl_err);
       end
+      if ((res_acl_hit || res_acl_err) && !res_push) fail("ACL strobe without a push", 1, 0);
 
       // Cycle 7 outputs of the slot issued seven cycles ago
       if (slots.exists(t - 7)) check_cycle7(slots[t-7]);
@@ -505,11 +650,18 @@ module tb_wtn_arb #(
       fail("push count", pushes, results - results_at_reset);
     if (push_hits != exp_hits) fail("hit strobes", push_hits, exp_hits);
     if (push_errs != exp_errs) fail("error strobes", push_errs, exp_errs);
+    if (push_acl_hits != exp_acl_hits) fail("ACL hit strobes", push_acl_hits, exp_acl_hits);
+    if (push_acl_errs != exp_acl_errs) fail("ACL error strobes", push_acl_errs, exp_acl_errs);
     $display(
         "results %0d, default hits %0d, overflow wins %0d, ties %0d, reports %0d, latency %0d, stalls %0d, errors %0d",
         results, default_hits, ovf_wins, ties, reports, latency_checked, stalls, errors);
+    $display(
+        "ACL: hits %0d, bank ties %0d, overflow ties %0d, overflow wins over a bank %0d, forced misses %0d, priority-0 hits %0d, errors %0d",
+        exp_acl_hits, acl_ties, acl_ovf_ties, acl_ovf_wins, acl_forced, acl_zero_prio, exp_acl_errs);
     if (errors == 0 && results > 1000 && default_hits > 50 && ties > 100 && reports > 20 &&
-        stalls > 100)
+        stalls > 100 && exp_acl_hits > 1000 && acl_ovf_ties > 50 && acl_ovf_wins > 50 &&
+        acl_forced > 50 && acl_zero_prio > 10 && exp_acl_errs > 50 &&
+        (NUM_BANKS < 2 || acl_ties > 100))
       $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;

@@ -1,7 +1,7 @@
 TESTS += arb_full arb_reduced
 
 arb_full_TOP   := tb_wtn_arb
-arb_full_SRCS  := rtl/wtn_secded_enc.v rtl/wtn_secded_dec.v rtl/wtn_ram_sp.v rtl/wtn_fifo.v rtl/wtn_len_pick.v rtl/wtn_ovf_level.v rtl/wtn_arb.v dv/checkers/wtn_fifo_chk.sv dv/checkers/wtn_arb_chk.sv dv/unit/arb/tb_wtn_arb.sv
+arb_full_SRCS  := rtl/wtn_secded_enc.v rtl/wtn_secded_dec.v rtl/wtn_ram_sp.v rtl/wtn_fifo.v rtl/wtn_len_pick.v rtl/wtn_ovf_level.v rtl/wtn_prio_pick.v rtl/wtn_prio_level.v rtl/wtn_arb.v dv/checkers/wtn_fifo_chk.sv dv/checkers/wtn_arb_chk.sv dv/unit/arb/tb_wtn_arb.sv
 arb_full_FLAGS :=
 arb_full_ARGS  :=
 
