@@ -17,7 +17,7 @@ depth 10
 smtbmc bitwuzla
 
 [script]
-read_slang -I . wtn_secded_enc.v wtn_secded_dec.v wtn_popcount.v wtn_len_pick.v wtn_cmp_entry.v wtn_cmp_bank.v wtn_cmp.v wtn_first_set.v wtn_ovf_level.v wtn_ovf_entry.v wtn_ovf.v wtn_fifo.v wtn_arb.v arb_longest_ram.sv arb_longest_harness.sv --top arb_longest_harness
+read_slang -I . wtn_secded_enc.v wtn_secded_dec.v wtn_popcount.v wtn_len_pick.v wtn_cmp_entry.v wtn_cmp_bank.v wtn_cmp.v wtn_first_set.v wtn_ovf_level.v wtn_ovf_entry.v wtn_ovf.v wtn_fifo.v wtn_prio_pick.v wtn_prio_level.v wtn_arb.v arb_longest_ram.sv arb_longest_harness.sv --top arb_longest_harness
 prep -flatten -top arb_longest_harness
 setundef -undriven -anyseq
 
@@ -35,6 +35,8 @@ rtl/wtn_ovf_level.v
 rtl/wtn_ovf_entry.v
 rtl/wtn_ovf.v
 rtl/wtn_fifo.v
+rtl/wtn_prio_pick.v
+rtl/wtn_prio_level.v
 rtl/wtn_arb.v
 dv/formal/arb_longest/arb_longest_ram.sv
 dv/formal/arb_longest/arb_longest_harness.sv

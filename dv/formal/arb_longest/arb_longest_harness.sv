@@ -53,6 +53,8 @@ module arb_longest_harness #(
   localparam SLOTS = NUM_BANKS * WAYS;
   localparam STAGES = 11;
   localparam RESULT_BITS = SEARCH_TAG_BITS + 1 + LEN_BITS + NH_BITS + 1;
+  localparam ACL_FIELD_BITS = 1 + NH_BITS + PRIORITY_BITS + 1;
+  localparam ENTRY_BITS = RESULT_BITS + ACL_FIELD_BITS;
   localparam QUEUE_BITS = $clog2(RESULT_FIFO_DEPTH);
   localparam COUNT_BITS = $clog2(RESULT_FIFO_DEPTH + 1);
 
@@ -376,6 +378,14 @@ module arb_longest_harness #(
       .s7_ovf_hit    (s7_ovf_hit),
       .s7_ovf_len    (s7_ovf_len),
       .s7_ovf_nh     (s7_ovf_nh),
+      .s7_acl_force_miss(1'b0),
+      .s7_acl_bank_hit({NUM_BANKS{1'b0}}),
+      .s7_acl_bank_prio({(NUM_BANKS * PRIORITY_BITS) {1'b0}}),
+      .s7_acl_bank_result({(NUM_BANKS * NH_BITS) {1'b0}}),
+      .s7_acl_error  (1'b0),
+      .s7_acl_ovf_hit(1'b0),
+      .s7_acl_ovf_prio({PRIORITY_BITS{1'b0}}),
+      .s7_acl_ovf_result({NH_BITS{1'b0}}),
       .def_rsp_valid (),
       .def_rsp_nh    (),
       .def_rsp_err   (),
@@ -389,9 +399,15 @@ module arb_longest_harness #(
       .m_result_len  (m_result_len),
       .m_result_nh   (m_result_nh),
       .m_result_error(m_result_error),
+      .m_result_acl_hit(),
+      .m_result_acl_result(),
+      .m_result_acl_priority(),
+      .m_result_acl_error(),
       .res_push      (),
       .res_hit       (),
-      .res_err       ()
+      .res_err       (),
+      .res_acl_hit   (),
+      .res_acl_err   ()
   );
 
   // Overflow entries as they stand when the slot compares in cycle 3
@@ -669,8 +685,9 @@ module arb_longest_harness #(
   a_tag :
   assert property (@(posedge clk) !m_result_valid || m_result_tag == head_tag);
 
-  // Induction strengthening: the FIFO holds what the queue holds, and the
-  // credit keeps it from overflowing
+  // Induction strengthening: the FIFO holds what the queue holds, with the
+  // ACL fields of a slot whose ACL inputs are all 0, and the credit keeps it
+  // from overflowing
   a_queue :
   assert property (@(posedge clk) !rst_n || queue_wr - queue_rd == queue_count[QUEUE_BITS-1:0]);
 
@@ -695,7 +712,8 @@ module arb_longest_harness #(
 
       a_entry :
       assert property (@(posedge clk) !rst_n || !held ||
-          u_arb.u_fifo.entries_reg[q*RESULT_BITS+:RESULT_BITS] == queue[q*RESULT_BITS+:RESULT_BITS]);
+          u_arb.u_fifo.entries_reg[q*ENTRY_BITS+:ENTRY_BITS] ==
+          {queue[q*RESULT_BITS+:RESULT_BITS], {ACL_FIELD_BITS{1'b0}}});
     end
   endgenerate
 
