@@ -28,5 +28,6 @@ module tb_top_tests;
   top_cover u_cover ();
   top_hard u_hard ();
   top_stuck u_stuck ();
+  top_acl_path u_acl_path ();
 
 endmodule
