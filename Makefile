@@ -17,8 +17,8 @@ PNR_PARAMS     := NUM_BANKS=2 SET_BITS=9 VRF_BITS=9 OVF_DEPTH=16 ACL_OVF_DEPTH=4
 # ACL units that the search path does not instantiate yet. lint and elab take
 # each of them as a top of its own, at the full and the reduced size.
 ACL_FILELIST       := rtl/wtn_acl.f
-ACL_TOPS           := wtn_acl_mask wtn_acl_range wtn_acl_hash wtn_acl_class wtn_acl_match \
-                      wtn_acl_pack wtn_acl_unpack wtn_cmp_acl wtn_acl_ovf
+ACL_TOPS           := wtn_acl_mask wtn_acl_range wtn_acl_hash wtn_acl_class wtn_acl_pack \
+                      wtn_acl_unpack wtn_cmp_acl
 ACL_REDUCED_PARAMS := $(REDUCED_PARAMS)
 
 # Test fragments
