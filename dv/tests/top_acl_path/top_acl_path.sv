@@ -15,6 +15,11 @@ module top_acl_path;
 
   wtn_acl_model acl = new();
 
+  // The driver and monitor below run in this test only. They draw random
+  // numbers, which would change the stimulus of every other test of the
+  // shared harness.
+  bit active = $test$plusargs("top_acl_path");
+
   // Rules the test has written, with their place
   typedef struct {
     acl_rule_t rule;
@@ -183,7 +188,7 @@ module top_acl_path;
   bit [15:0] driven_tag;
   bit driven_any = 0;
 
-  initial begin
+  initial if (active) begin
     forever begin
       @(negedge tb_top_tests.h.clk);
       #1;
@@ -320,9 +325,9 @@ module top_acl_path;
   endfunction
 
   always @(posedge tb_top_tests.h.clk) begin
-    if (!tb_top_tests.h.rst_n) begin
+    if (active && !tb_top_tests.h.rst_n) begin
       expected.delete();
-    end else begin
+    end else if (active) begin
       if (tb_top_tests.h.s_search_valid && tb_top_tests.h.s_search_ready) record();
       if (!tb_top_tests.h.m_result_ready) begin
         last_stall = tb_top_tests.h.cycle;
@@ -644,7 +649,7 @@ module top_acl_path;
 
   // Test body
 
-  initial if ($test$plusargs("top_acl_path")) begin
+  initial if (active) begin
     int rules_per_class;
     int searches;
     int counter;
