@@ -1,10 +1,4 @@
 +incdir+rtl
-rtl/wtn_fifo.v
-rtl/wtn_len_pick.v
-rtl/wtn_ovf_level.v
-rtl/wtn_ram_sp.v
-rtl/wtn_secded_enc.v
-rtl/wtn_secded_dec.v
 rtl/wtn_prefix_care.v
 rtl/wtn_prio_pick.v
 rtl/wtn_prio_level.v
@@ -18,6 +12,12 @@ rtl/wtn_acl_unpack.v
 rtl/wtn_cmp_acl.v
 rtl/wtn_acl_ovf_entry.v
 rtl/wtn_acl_ovf.v
+rtl/wtn_fifo.v
+rtl/wtn_len_pick.v
+rtl/wtn_ovf_level.v
+rtl/wtn_ram_sp.v
+rtl/wtn_secded_enc.v
+rtl/wtn_secded_dec.v
 rtl/wtn_arb.v
 rtl/wtn_bank.v
 rtl/wtn_cmd.v

@@ -43,10 +43,11 @@ localparam [2:0] TYPE_V6S_0 = 3'd2;
 localparam [2:0] TYPE_V6S_1 = 3'd3;
 localparam [2:0] TYPE_V6L_0 = 3'd4;
 
-// Entry widths (class kinds)
+// Entry widths (class kinds); an ACL rule fills a whole set
 localparam [1:0] KIND_V4  = 2'd0;
 localparam [1:0] KIND_V6S = 2'd1;
 localparam [1:0] KIND_V6L = 2'd2;
+localparam [1:0] KIND_ACL = 2'd3;
 
 // Entry payload fields, counted from the most significant payload bit.
 // A one-slot entry's payload is slot[59:0]; a two-way entry's is
@@ -367,6 +368,10 @@ localparam ACL_OVF_ENTRY_BEATS = 7;
 // Location beat: space field [63:62], bit 62 used only with bit 63 set
 localparam LOC_ACL_BIT         = 62;
 localparam [1:0] SPACE_ACL_OVF = 2'b11;
+
+// Location space of a slot command as wtn_cmd hands it on, {ACL, overflow}
+localparam [1:0] LOC_BANK      = 2'b00;
+localparam [1:0] LOC_ROUTE_OVF = 2'b01;
 
 // ACL registers
 localparam [11:0] REG_ACL_OVF_COUNT  = 12'h04C;

@@ -96,6 +96,10 @@ module wtn_top #(
   // Configuration and status
   wire [NUM_CLASSES*CC_BITS-1:0] class_cfg;
   wire [NUM_BANKS*BO_BITS-1:0] bank_owner;
+  wire [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*RANGE_CHECKERS*RANGE_REG_BITS-1:0] range_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire enabled;
   wire clear_req;
   wire [31:0] scrub_rate;
@@ -175,7 +179,11 @@ module wtn_top #(
   wire [LEN_BITS-1:0] cmd_len;
   wire [ADDR_BITS-1:0] cmd_addr;
   wire [NH_BITS-1:0] cmd_nh;
-  wire cmd_loc_space;
+  wire [1:0] cmd_loc_space;
+  wire [ACL_KEY_BITS-1:0] cmd_acl_key;
+  wire [15:0] cmd_prio;
+  wire cmd_evalid;
+  wire [AOR_BITS-1:0] del_rd_aoe;
   wire [BANK_BITS-1:0] cmd_loc_bank;
   wire [LOC_INDEX_BITS-1:0] cmd_loc_index;
   wire [WAY_BITS-1:0] cmd_loc_way;
@@ -500,12 +508,6 @@ module wtn_top #(
   wire [NUM_BANKS*NH_BITS-1:0] s7_acl_bank_result;
   wire s7_acl_error;
 
-  // ACL bank results, until wtn_cmp compares rules
-  assign s7_acl_bank_hit = {NUM_BANKS{1'b0}};
-  assign s7_acl_bank_prio = {(NUM_BANKS * PRIORITY_BITS) {1'b0}};
-  assign s7_acl_bank_result = {(NUM_BANKS * NH_BITS) {1'b0}};
-  assign s7_acl_error = 1'b0;
-
   wtn_cmp #(
       .NUM_BANKS     (NUM_BANKS),
       .SET_BITS      (SET_BITS),
@@ -520,35 +522,44 @@ module wtn_top #(
       .RANGE_CHECKERS(RANGE_CHECKERS),
       .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_cmp (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s5_valid     (s5_valid),
-      .s5_search    (s5_search),
-      .s5_op        (s5_op),
-      .s5_family    (s5_family),
-      .s5_vrf       (s5_vrf),
-      .s5_len       (s5_len),
-      .s5_class_tag (s5_class_tag),
-      .s5_hide_valid(s5_hide_valid),
-      .s5_hide_len  (s5_hide_len),
-      .s5_rows      (rd_row),
-      .s5_read      (rd_valid),
-      .s5_sets      (rd_set),
-      .class_cfg    (class_cfg),
-      .bank_owner   (bank_owner),
-      .s7_bank_hit  (s7_bank_hit),
-      .s7_bank_len  (s7_bank_len),
-      .s7_bank_nh   (s7_bank_nh),
-      .s7_error     (s7_error),
-      .s7_rpt_valid (s7_rpt_valid),
-      .s7_rpt_corr  (s7_rpt_corr),
-      .s7_rpt_unc   (s7_rpt_unc),
-      .s7_rpt_sets  (s7_rpt_sets),
-      .s7_rpt_syn   (s7_rpt_syn),
-      .s7_corr_count(s7_corr_count),
-      .s7_unc_count (s7_unc_count),
-      .s7_mrsp_rows (s7_mrsp_rows),
-      .s7_mrsp_read (s7_mrsp_read)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s5_valid          (s5_valid),
+      .s5_search         (s5_search),
+      .s5_op             (s5_op),
+      .s5_family         (s5_family),
+      .s5_vrf            (s5_vrf),
+      .s5_len            (s5_len),
+      .s5_class_tag      (s5_class_tag),
+      .s5_hide_valid     (s5_hide_valid),
+      .s5_hide_len       (s5_hide_len),
+      .s5_rows           (rd_row),
+      .s5_read           (rd_valid),
+      .s5_sets           (rd_set),
+      .class_cfg         (class_cfg),
+      .bank_owner        (bank_owner),
+      .s7_bank_hit       (s7_bank_hit),
+      .s7_bank_len       (s7_bank_len),
+      .s7_bank_nh        (s7_bank_nh),
+      .s7_error          (s7_error),
+      .s7_rpt_valid      (s7_rpt_valid),
+      .s7_rpt_corr       (s7_rpt_corr),
+      .s7_rpt_unc        (s7_rpt_unc),
+      .s7_rpt_sets       (s7_rpt_sets),
+      .s7_rpt_syn        (s7_rpt_syn),
+      .s7_corr_count     (s7_corr_count),
+      .s7_unc_count      (s7_unc_count),
+      .acl_class_cfg     (acl_class_cfg),
+      .s5_addr           (s5_addr),
+      .s5_acl_key        (s5_acl_key),
+      .s5_sport_hit      (s5_sport_hit),
+      .s5_dport_hit      (s5_dport_hit),
+      .s7_acl_bank_hit   (s7_acl_bank_hit),
+      .s7_acl_bank_prio  (s7_acl_bank_prio),
+      .s7_acl_bank_result(s7_acl_bank_result),
+      .s7_acl_error      (s7_acl_error),
+      .s7_mrsp_rows      (s7_mrsp_rows),
+      .s7_mrsp_read      (s7_mrsp_read)
   );
 
   // Overflow store
@@ -886,6 +897,12 @@ module wtn_top #(
       .s_axil_rresp    (s_axil_rresp),
       .irq             (irq),
       .class_cfg       (class_cfg),
+      .acl_class_cfg   (acl_class_cfg),
+      .range_cfg       (range_cfg),
+      .acl_class_occ   (acl_occ_reg),
+      .acl_ovf_count   (acl_ovf_count),
+      .cnt_res_acl_hit (res_acl_hit),
+      .cnt_res_acl_err (res_acl_err),
       .bank_owner      (bank_owner),
       .enabled         (enabled),
       .clear_req       (clear_req),
@@ -980,6 +997,10 @@ module wtn_top #(
       .del_rd_data     (del_rd_data),
       .del_rd_check    (del_rd_check),
       .del_rd_err      (del_rd_err),
+      .cmd_acl_key     (cmd_acl_key),
+      .cmd_prio        (cmd_prio),
+      .cmd_evalid      (cmd_evalid),
+      .del_rd_aoe      (del_rd_aoe),
       .del_rd_prefix   (del_rd_prefix),
       .cpl_count_valid (cpl_count_valid),
       .cpl_count_status(cpl_count_status)
@@ -1002,6 +1023,10 @@ module wtn_top #(
   ) u_ins (
       .clk            (clk),
       .rst_n          (rst_n),
+      .acl_class_cfg  (acl_class_cfg),
+      .cmd_op         (cmd_op),
+      .cmd_acl_key    (cmd_acl_key),
+      .cmd_prio       (cmd_prio),
       .class_cfg      (class_cfg),
       .bank_owner     (bank_owner),
       .ins_start_valid(ins_start_valid),
@@ -1040,6 +1065,11 @@ module wtn_top #(
   ) u_del (
       .clk            (clk),
       .rst_n          (rst_n),
+      .acl_class_cfg  (acl_class_cfg),
+      .cmd_acl_key    (cmd_acl_key),
+      .cmd_prio       (cmd_prio),
+      .cmd_evalid     (cmd_evalid),
+      .del_rd_aoe     (del_rd_aoe),
       .class_cfg      (class_cfg),
       .bank_owner     (bank_owner),
       .del_start_valid(del_start_valid),
