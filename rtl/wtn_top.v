@@ -97,9 +97,7 @@ module wtn_top #(
   wire [NUM_CLASSES*CC_BITS-1:0] class_cfg;
   wire [NUM_BANKS*BO_BITS-1:0] bank_owner;
   wire [NUM_ACL_CLASSES*ACC_BITS-1:0] acl_class_cfg;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*RANGE_CHECKERS*RANGE_REG_BITS-1:0] range_cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire enabled;
   wire clear_req;
   wire [31:0] scrub_rate;
@@ -416,10 +414,6 @@ module wtn_top #(
       .pipe_empty       (pipe_empty)
   );
 
-  // Checker hits, until wtn_key forms them
-  assign s3_sport_hit = {RANGE_CHECKERS{1'b0}};
-  assign s3_dport_hit = {RANGE_CHECKERS{1'b0}};
-
   // Key formation
   wtn_key #(
       .NUM_BANKS     (NUM_BANKS),
@@ -435,23 +429,28 @@ module wtn_top #(
       .RANGE_CHECKERS(RANGE_CHECKERS),
       .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
   ) u_key (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .s1_valid    (s1_valid),
-      .s1_search   (s1_search),
-      .s1_op       (s1_op),
-      .s1_family   (s1_family),
-      .s1_vrf      (s1_vrf),
-      .s1_addr     (s1_addr),
-      .s1_mask     (s1_mask),
-      .s1_sets     (s1_sets),
-      .s1_enabled  (s1_enabled),
-      .class_cfg   (class_cfg),
-      .bank_owner  (bank_owner),
-      .s3_en       (s3_en),
-      .s3_we       (s3_we),
-      .s3_set      (s3_set),
-      .s3_class_tag(s3_class_tag)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s1_valid     (s1_valid),
+      .s1_search    (s1_search),
+      .s1_op        (s1_op),
+      .s1_family    (s1_family),
+      .s1_vrf       (s1_vrf),
+      .s1_addr      (s1_addr),
+      .s1_mask      (s1_mask),
+      .s1_sets      (s1_sets),
+      .s1_enabled   (s1_enabled),
+      .class_cfg    (class_cfg),
+      .bank_owner   (bank_owner),
+      .s3_en        (s3_en),
+      .s3_we        (s3_we),
+      .s3_set       (s3_set),
+      .s1_acl_key   (s1_acl_key),
+      .acl_class_cfg(acl_class_cfg),
+      .range_cfg    (range_cfg),
+      .s3_sport_hit (s3_sport_hit),
+      .s3_dport_hit (s3_dport_hit),
+      .s3_class_tag (s3_class_tag)
   );
 
   // Banks
