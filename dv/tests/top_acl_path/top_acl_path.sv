@@ -15,9 +15,8 @@ module top_acl_path;
 
   wtn_acl_model acl = new();
 
-  // The driver and monitor below run in this test only. They draw random
-  // numbers, which would change the stimulus of every other test of the
-  // shared harness.
+  // The driver and monitor below start in this test only, so that the other
+  // tests of the shared harness keep their stimulus
   bit active = $test$plusargs("top_acl_path");
 
   // Rules the test has written, with their place
@@ -324,20 +323,23 @@ module top_acl_path;
     acl_flagged += int'(tb_top_tests.h.m_result_acl_error);
   endfunction
 
-  always @(posedge tb_top_tests.h.clk) begin
-    if (active && !tb_top_tests.h.rst_n) begin
-      expected.delete();
-    end else if (active) begin
-      if (tb_top_tests.h.s_search_valid && tb_top_tests.h.s_search_ready) record();
-      if (!tb_top_tests.h.m_result_ready) begin
-        last_stall = tb_top_tests.h.cycle;
-        drained = 0;
-      end else if (expected.size() == 0) begin
-        drained = 1;
+  initial if (active) begin
+    forever begin
+      @(posedge tb_top_tests.h.clk);
+      if (!tb_top_tests.h.rst_n) begin
+        expected.delete();
+      end else begin
+        if (tb_top_tests.h.s_search_valid && tb_top_tests.h.s_search_ready) record();
+        if (!tb_top_tests.h.m_result_ready) begin
+          last_stall = tb_top_tests.h.cycle;
+          drained = 0;
+        end else if (expected.size() == 0) begin
+          drained = 1;
+        end
+        if (tb_top_tests.h.m_result_valid && tb_top_tests.h.m_result_ready) check();
+        if (write_open && tb_top_tests.h.s_axil_bvalid && write_b[$] < 0)
+          write_b[$] = tb_top_tests.h.cycle;
       end
-      if (tb_top_tests.h.m_result_valid && tb_top_tests.h.m_result_ready) check();
-      if (write_open && tb_top_tests.h.s_axil_bvalid && write_b[$] < 0)
-        write_b[$] = tb_top_tests.h.cycle;
     end
   end
 
