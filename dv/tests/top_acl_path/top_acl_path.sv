@@ -4,6 +4,7 @@ module top_acl_path;
   import wtn_acl_pkg::*;
 
   localparam int VRF_MAX = 3;
+  localparam int VRF_LIMIT = (VRFS - 1 < VRF_MAX + 1) ? VRFS - 1 : VRF_MAX + 1;
   localparam int TABLE_MAX = (ACL_TABLES < 4) ? ACL_TABLES - 1 : 3;
   localparam int CHECKERS_USED = (RANGE_CHECKERS < 4) ? RANGE_CHECKERS : 4;
   localparam int REPAIR_BOUND = 4096;
@@ -160,7 +161,7 @@ module top_acl_path;
   function automatic plan_t random_plan();
     plan_t plan;
     plan.family = $urandom_range(4) == 0;
-    plan.vrf = $urandom_range(VRF_MAX + 1);
+    plan.vrf = $urandom_range(VRF_LIMIT);
     plan.dst = random_addr(plan.family);
     plan.fields = random_fields(plan.family);
     plan.fields.dst = plan.dst;
@@ -177,7 +178,7 @@ module top_acl_path;
     addr_t compared;
     compared = plan.family ? '1 : prefix_mask(V4_BITS);
     return plan.family == tb_top_tests.h.s_search_family &&
-        plan.vrf == int'(tb_top_tests.h.s_search_vrf) &&
+        VRF_BITS'(plan.vrf) == tb_top_tests.h.s_search_vrf &&
         ((plan.dst ^ tb_top_tests.h.s_search_addr) & compared) == '0;
   endfunction
 
@@ -200,6 +201,12 @@ module top_acl_path;
           fields = plans[0].fields;
           void'(plans.pop_front());
         end else begin
+          // The harness takes its queue in order, so a queued search that is
+          // not the head means we lost step with it
+          if (plans.size() > 0) begin
+            tb_top_tests.h.fail("ACL driver out of step with the search queue");
+            void'(plans.pop_front());
+          end
           fields = random_fields(tb_top_tests.h.s_search_family);
           ports_unplanned++;
         end
@@ -657,7 +664,7 @@ module top_acl_path;
     int counter;
     tb_top_tests.h.max_cycles = 1_500_000;
     tb_top_tests.h.command_limit = 100_000;
-    tb_top_tests.h.search_vrf_max = VRF_MAX + 1;
+    tb_top_tests.h.search_vrf_max = VRF_LIMIT;
     tb_top_tests.h.start();
 
     // Route layout. At the reduced size both banks go to ACL classes, so the
@@ -730,6 +737,8 @@ module top_acl_path;
     tb_top_tests.h.enable(0);
     run_searches(300, 90);
     drain();
+    $display("[%0d] searches while disabled: %0d misses of a rule", tb_top_tests.h.cycle,
+             disabled_misses);
 
     // Memory errors in ACL ways, with the scrubber stopped so that only the
     // searches report them
@@ -739,6 +748,7 @@ module top_acl_path;
     ecc_double($urandom_range(placed.size() - 1));
     tb_top_tests.h.write_ok(REG_SCRUB_RATE, SCRUB_RATE_RESET);
     check_occupancy("after the memory errors");
+    $display("[%0d] memory errors: %0d results with acl_error", tb_top_tests.h.cycle, acl_flagged);
 
     // Checker rewrites under saturating searches, destination pool then
     // source pool; every result is from the old or the new range
@@ -758,6 +768,7 @@ module top_acl_path;
     repeat (300) @(posedge tb_top_tests.h.clk);
     disable fork;
     drain();
+    $display("[%0d] checker rewrites done", tb_top_tests.h.cycle);
 
     // Counters against the monitor
     tb_top_tests.h.read_counter(CNT_ACL_HITS, counter);
