@@ -1,4 +1,4 @@
-// Search choice in wtn_cmp (best entry per bank) and wtn_ovf (longest entry)
+// Search choice in wtn_cmp (best entry per bank, rule of each ACL bank) and wtn_ovf (longest entry)
 module wtn_search_chk #(
     parameter NUM_BANKS    = 16,
     parameter SET_BITS     = 12,
@@ -232,6 +232,167 @@ module wtn_search_ovf_chk #(
 
 endmodule
 
+// ACL banks in wtn_cmp: each bank's rule compared as the Rule layout of the
+// specification reads it, and acl_error from the ACL banks read
+module wtn_search_acl_chk #(
+    parameter NUM_BANKS      = 16,
+    parameter SET_BITS       = 12,
+    parameter WAYS           = 4,
+    parameter V4_BITS        = 32,
+    parameter V6_BITS        = 128,
+    parameter VRF_BITS       = 10,
+    parameter NH_BITS        = 20,
+    parameter OVF_DEPTH      = 128,
+    parameter REPAIR_DEPTH   = 4,
+    parameter ACL_ID_BITS    = 8,
+    parameter RANGE_CHECKERS = 16,
+    parameter ACL_OVF_DEPTH  = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [4*37-1:0] acl_class_cfg,
+    input logic [NUM_BANKS*5-1:0] bank_owner,
+    input logic s6_valid,
+    input logic s6_search,
+    input logic s6_family,
+    input logic [V6_BITS-1:0] s6_addr,
+    input logic [ACL_ID_BITS+V6_BITS+55-1:0] s6_acl_key,
+    input logic [RANGE_CHECKERS-1:0] s6_sport_hit,
+    input logic [RANGE_CHECKERS-1:0] s6_dport_hit,
+    input logic [NUM_BANKS-1:0] s6_read,
+    input logic [NUM_BANKS*WAYS*64-1:0] s6_data,
+    input logic [NUM_BANKS*WAYS*2-1:0] s6_err,
+    input logic [NUM_BANKS-1:0] s7_acl_bank_hit,
+    input logic [NUM_BANKS*16-1:0] s7_acl_bank_prio,
+    input logic [NUM_BANKS*NH_BITS-1:0] s7_acl_bank_result,
+    input logic s7_acl_error
+);
+
+  `include "wtn_defs.vh"
+
+  localparam int TOP = ACL_RULE_BITS - 1;
+  localparam int PREFIX = TOP - ACLR_PREFIX_OFF;
+
+  function automatic logic port_ok(input logic [1:0] kind, input logic [15:0] value,
+                                   input logic [15:0] port, input logic l4_valid,
+                                   input logic [RANGE_CHECKERS-1:0] hits);
+    if (kind == SPEC_ANY) return 1'b1;
+    if (!l4_valid) return 1'b0;
+    if (kind == SPEC_EXACT) return value == port;
+    if (kind == SPEC_RANGE) return int'(value) < RANGE_CHECKERS && hits[value];
+    return 1'b0;
+  endfunction
+
+  // First bits of a stored prefix against the search's address
+  function automatic logic prefix_ok(input logic [ADDR_BITS-1:0] stored,
+                                     input logic [ADDR_BITS-1:0] address, input int length);
+    for (int position = 0; position < ADDR_BITS; position++)
+      if (position < length && stored[ADDR_BITS-1-position] != address[ADDR_BITS-1-position])
+        return 1'b0;
+    return 1'b1;
+  endfunction
+
+  logic [NUM_BANKS-1:0] want_hit;
+  logic [NUM_BANKS*16-1:0] want_prio;
+  logic [NUM_BANKS*NH_BITS-1:0] want_result;
+  logic want_error;
+
+  always_comb begin
+    want_hit = '0;
+    want_prio = '0;
+    want_result = '0;
+    want_error = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      logic [4:0] owner;
+      logic [36:0] cfg;
+      logic [ACL_RULE_BITS-1:0] payload;
+      logic [2:0] shape;
+      logic rule;
+      logic [ADDR_BITS-1:0] dst;
+      logic [ADDR_BITS-1:0] src;
+      int width;
+      int dst_bits;
+      int src_bits;
+      int dst_len;
+      int src_len;
+      logic [1:0] proto_kind;
+      logic match;
+      owner = bank_owner[bank*BO_BITS+:BO_BITS];
+      cfg = acl_class_cfg[owner[1:0]*ACC_BITS+:ACC_BITS];
+      if (s6_read[bank] && owner[BO_BITS-1] && owner[BO_ACL_BIT])
+        for (int way = 0; way < WAYS; way++)
+          if (s6_err[(bank*WAYS+way)*2+:2] != ERR_NONE) want_error = 1'b1;
+
+      // A rule fills the set: every way valid, of one type, none uncorrectable
+      shape = s6_data[bank*WAYS*64+SLOT_TYPE_LSB+:3];
+      rule = shape >= TYPE_ACL_V4 && shape <= TYPE_ACL_V6_SRC;
+      payload = '0;
+      for (int way = 0; way < WAYS; way++) begin
+        logic [63:0] data;
+        data = s6_data[(bank*WAYS+way)*64+:64];
+        if (!data[SLOT_VALID_BIT] || data[SLOT_TYPE_LSB+:3] != shape ||
+            s6_err[(bank*WAYS+way)*2+:2] == ERR_UNC)
+          rule = 1'b0;
+        payload[TOP-way*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS] = data[SLOT_PAYLOAD_BITS-1:0];
+      end
+
+      dst = '0;
+      src = '0;
+      case (shape)
+        TYPE_ACL_V4: begin
+          dst[ADDR_BITS-1-:V4_BITS] = payload[PREFIX-:V4_BITS];
+          src[ADDR_BITS-1-:V4_BITS] = payload[PREFIX-V4_BITS-:V4_BITS];
+        end
+        TYPE_ACL_V6_SHORT: begin
+          dst[ADDR_BITS-1-:V6_HALF] = payload[PREFIX-:V6_HALF];
+          src[ADDR_BITS-1-:V6_HALF] = payload[PREFIX-V6_HALF-:V6_HALF];
+        end
+        TYPE_ACL_V6_DST: dst = payload[PREFIX-:V6_BITS];
+        TYPE_ACL_V6_SRC: src = payload[PREFIX-:V6_BITS];
+        default: ;
+      endcase
+      width = shape == TYPE_ACL_V4 ? V4_BITS : shape == TYPE_ACL_V6_SHORT ? V6_HALF : V6_BITS;
+      dst_len = int'(payload[TOP-ACLR_DLEN_OFF-:LEN_BITS]);
+      src_len = int'(payload[TOP-ACLR_SLEN_OFF-:LEN_BITS]);
+      dst_bits = shape == TYPE_ACL_V6_SRC ? 0 : (dst_len < width ? dst_len : width);
+      src_bits = shape == TYPE_ACL_V6_DST ? 0 : (src_len < width ? src_len : width);
+      proto_kind = payload[TOP-ACLR_PKIND_OFF-:ACL_KIND_BITS];
+
+      match = s6_read[bank] && owner[BO_BITS-1] && owner[BO_ACL_BIT] && !owner[2] &&
+          cfg[ACC_ENABLED_BIT] && rule && (shape != TYPE_ACL_V4) == s6_family &&
+          payload[TOP-ACLR_TABLE_OFF-:ACL_TABLE_FIELD] ==
+          ACL_TABLE_FIELD'(s6_acl_key[ACLK_TABLE_LSB+:ACL_ID_BITS]) &&
+          prefix_ok(dst, s6_addr, dst_bits) &&
+          prefix_ok(src, s6_acl_key[ACLK_SRC_LSB+:V6_BITS], src_bits) &&
+          (proto_kind == SPEC_ANY || (proto_kind == SPEC_EXACT &&
+           payload[TOP-ACLR_PROTO_OFF-:ACL_PROTO_BITS] == s6_acl_key[ACLK_PROTO_LSB+:ACL_PROTO_BITS])) &&
+          port_ok(payload[TOP-ACLR_SKIND_OFF-:ACL_KIND_BITS], payload[TOP-ACLR_SPORT_OFF-:ACL_PORT_BITS],
+                  s6_acl_key[ACLK_SPORT_LSB+:ACL_PORT_BITS], s6_acl_key[ACLK_L4_BIT], s6_sport_hit) &&
+          port_ok(payload[TOP-ACLR_DKIND_OFF-:ACL_KIND_BITS], payload[TOP-ACLR_DPORT_OFF-:ACL_PORT_BITS],
+                  s6_acl_key[ACLK_DPORT_LSB+:ACL_PORT_BITS], s6_acl_key[ACLK_L4_BIT], s6_dport_hit);
+      want_hit[bank] = match;
+      if (match) begin
+        want_prio[bank*16+:16] = payload[TOP-ACLR_PRIO_OFF-:PRIORITY_BITS];
+        want_result[bank*NH_BITS+:NH_BITS] = payload[TOP-ACLR_RESULT_OFF-:NH_BITS];
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_acl_bank
+    a_acl_bank_rule :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s6_valid && s6_search |=> s7_acl_bank_hit[bank] == $past(want_hit[bank]) &&
+        (!s7_acl_bank_hit[bank] ||
+         (s7_acl_bank_prio[bank*16+:16] == $past(want_prio[bank*16+:16]) &&
+          s7_acl_bank_result[bank*NH_BITS+:NH_BITS] == $past(want_result[bank*NH_BITS+:NH_BITS]))));
+  end
+
+  a_acl_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s6_valid && s6_search |=> s7_acl_error == $past(want_error));
+
+endmodule
+
 bind wtn_cmp wtn_search_chk #(
     .NUM_BANKS   (NUM_BANKS),
     .SET_BITS    (SET_BITS),
@@ -287,4 +448,38 @@ bind wtn_ovf wtn_search_ovf_chk #(
     .s7_hit      (s7_hit),
     .s7_len      (s7_len),
     .s7_nh       (s7_nh)
+);
+
+bind wtn_cmp wtn_search_acl_chk #(
+    .NUM_BANKS     (NUM_BANKS),
+    .SET_BITS      (SET_BITS),
+    .WAYS          (WAYS),
+    .V4_BITS       (V4_BITS),
+    .V6_BITS       (V6_BITS),
+    .VRF_BITS      (VRF_BITS),
+    .NH_BITS       (NH_BITS),
+    .OVF_DEPTH     (OVF_DEPTH),
+    .REPAIR_DEPTH  (REPAIR_DEPTH),
+    .ACL_ID_BITS   (ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
+) u_search_acl_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .acl_class_cfg     (acl_class_cfg),
+    .bank_owner        (bank_owner),
+    .s6_valid          (s6_valid_reg),
+    .s6_search         (s6_search_reg),
+    .s6_family         (s6_family_reg),
+    .s6_addr           (s6_addr_reg),
+    .s6_acl_key        (s6_acl_key_reg),
+    .s6_sport_hit      (s6_sport_hit_reg),
+    .s6_dport_hit      (s6_dport_hit_reg),
+    .s6_read           (s6_read_reg),
+    .s6_data           (s6_data_reg),
+    .s6_err            (s6_err_reg),
+    .s7_acl_bank_hit   (s7_acl_bank_hit),
+    .s7_acl_bank_prio  (s7_acl_bank_prio),
+    .s7_acl_bank_result(s7_acl_bank_result),
+    .s7_acl_error      (s7_acl_error)
 );

@@ -788,8 +788,8 @@ module top_acl_path;
     if (ties == 0) tb_top_tests.h.fail("no search met two rules of one priority");
     if (acl_flagged < 2) tb_top_tests.h.fail("no result with acl_error");
     if (disabled_misses < 50) tb_top_tests.h.fail("too few searches of a rule while disabled");
-    if (window_new == 0 || window_old == 0)
-      tb_top_tests.h.fail("the checker rewrite saw no search on one side of B");
+    if (window_new == 0 || window_either == 0)
+      tb_top_tests.h.fail("no search accepted in cycles B - 3 to B of a checker write");
     if (latency_samples < searches) tb_top_tests.h.fail("ACL latency measured on too few results");
     if (expected.size() != 0) tb_top_tests.h.fail("ACL results missing");
     tb_top_tests.h.finish();
