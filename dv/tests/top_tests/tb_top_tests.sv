@@ -29,5 +29,6 @@ module tb_top_tests;
   top_hard u_hard ();
   top_stuck u_stuck ();
   top_acl u_acl ();
+  top_acl_path u_acl_path ();
 
 endmodule
