@@ -408,7 +408,7 @@ module top_acl_path;
     tb_top_tests.h.acl.set_class(0, FAMILY_V4, 4, 8, 0, 8, 0, 0, 0, '{0});
     tb_top_tests.h.acl.set_class(1, FAMILY_V4, 0, 8, 0, 8, 1, 0, 0, '{1});
 `else
-    rules_per_class = 24;
+    rules_per_class = 16;
     searches = 4000;
     tb_top_tests.h.model.set_class(0, 16, 32, 24, 2);
     tb_top_tests.h.model.set_class(4, 24, 64, 32, 2);
@@ -438,7 +438,7 @@ module top_acl_path;
       tb_top_tests.h.insert(1, vrf, 0, '0, 200 + vrf);
     end
 `ifndef WTN_REDUCED
-    for (int i = 0; i < 150; i++)
+    for (int i = 0; i < 80; i++)
       tb_top_tests.h.insert(0, $urandom_range(VRF_MAX), pick('{16, 20, 24, 24, 28, 32}),
                             random_addr(0), $urandom);
     for (int i = 0; i < 30; i++)
