@@ -647,6 +647,12 @@ module wtn_tb_top #(
 
   // ACL registers
 
+  // Held by the AXI4-Lite master below while it runs one access
+  bit axil_lock = 0;
+
+  // First cycle in which the last write's response was offered
+  int last_write_b = -1;
+
   function automatic logic [11:0] checker_addr(int pool, int n);
     return (pool == POOL_SPORT ? REG_SRC_RANGE_BASE : REG_DST_RANGE_BASE) + 12'(4 * n);
   endfunction
@@ -968,11 +974,6 @@ module wtn_tb_top #(
   end
 
   // AXI4-Lite master
-
-  bit axil_lock = 0;
-
-  // First cycle in which the last write's response was offered
-  int last_write_b = -1;
 
   task automatic write32(input logic [11:0] addr, input logic [31:0] data, output logic [1:0] resp,
                          input logic [3:0] strb = 4'hf);
