@@ -210,13 +210,13 @@ synth-pnr:
 	@WTN_SIZE=pnr scripts/synth.sh
 
 # Layout of every unit at the pnr size, then the sign-off figures of all
-# twelve, so a unit without a layout fails the report. PNR_UNITS picks the
+# thirteen, so a unit without a layout fails the report. PNR_UNITS picks the
 # units to lay out and PNR_JOBS how many run side by side, each on
 # PNR_CORES cores. The machine is shared, so each layout waits for
 # PNR_MEMORY_FREE bytes of available memory and every process of it is
 # capped at PNR_MEMORY_CAP.
 PNR_ALL_UNITS   := wtn_sched wtn_bank wtn_cmd wtn_arb wtn_slot_pipe wtn_ecc wtn_csr \
-                   wtn_del wtn_key wtn_cmp wtn_ins wtn_ovf
+                   wtn_del wtn_key wtn_cmp wtn_ins wtn_ovf wtn_acl_ovf
 PNR_UNITS       ?= $(PNR_ALL_UNITS)
 PNR_JOBS        ?= 1
 PNR_CORES       ?= $(shell echo $$(( $(NPROC) / $(PNR_JOBS) > 0 ? $(NPROC) / $(PNR_JOBS) : 1 )))
