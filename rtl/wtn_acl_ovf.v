@@ -62,8 +62,6 @@ module wtn_acl_ovf #(
   localparam LEVEL2 = (LEVEL1 + GROUP - 1) / GROUP;
   localparam STORED_KEY_BITS = ACL_KEY_BITS - ACLK_SPORT_LSB;
   localparam ENTRY_BITS = 2 + LEN_BITS + ADDR_BITS + STORED_KEY_BITS + PRIORITY_BITS + NH_BITS;
-  // OVF_CLEAR as it arrives on the five-bit operation bus
-  localparam [MOP_BITS-1:0] MOP_CLEAR = MOP_OVF_CLEAR;
   localparam [ACL_OVF_CNT_BITS-1:0] ONE = 1;
 
   input clk;
@@ -105,7 +103,7 @@ module wtn_acl_ovf #(
   wire read_en = maintenance && (s3_op == MOP_ACL_OVF_READ);
   wire update_en = maintenance && (s3_op == MOP_ACL_OVF_UPDATE);
   wire flush_en = maintenance && (s3_op == MOP_ACL_OVF_FLUSH);
-  wire clear_en = maintenance && (s3_op == MOP_CLEAR);
+  wire clear_en = maintenance && (s3_op == MOP_OVF_CLEAR);
 
   // Entries
   wire [DEPTH-1:0] entry_match;
@@ -220,8 +218,9 @@ module wtn_acl_ovf #(
   // emptied, which is still before the next slot samples it in cycle 4.
   reg [ACL_OVF_CNT_BITS-1:0] count_reg;
   wire [ACL_OVF_CNT_BITS-1:0] removed;
+  // An index past the last entry writes nothing, so it must not count
   wire old_valid = |(entry_write & entry_valid);
-  wire count_up = write_en && s3_evalid && !old_valid;
+  wire count_up = write_en && s3_evalid && !old_valid && |entry_write;
   wire count_down = write_en && !s3_evalid && old_valid;
 
   wtn_popcount #(
