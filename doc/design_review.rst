@@ -161,43 +161,73 @@ ACL classification
 The plan of ACL classification for version 1.1 was reviewed before its RTL,
 with DR10 to DR12 from the review of the plan and R23 to R27 from a review of
 the specification that followed it. R28 comes from a model of the dense fill
-run while the specification was written. None of these has RTL yet, so the
-tests named below are planned in the test plan (section ACL classification)
-and have not run.
+run while the specification was written. The ACL lookup, the ACL registers,
+ACL_INSERT without the move search, ACL_DELETE and ACL_MODIFY are built, and
+the last column names the tests that check each fix on them. The move search,
+FLUSH_ACL and the ACL figures are not built yet. Where a fix rests on one of
+them, the row says that its test comes with that part, and the test plan
+(section ACL classification) keeps the cases still to be written.
 
-========= ======================================================= ======== ============================================= ======================
-Case      Failing case                                            Severity Fix                                           Covered by (planned)
-========= ======================================================= ======== ============================================= ======================
-DR10      An ACL class on two banks filled with random rules. A   medium   four banks are the stated minimum for the     top_acl_fill_v4_exact,
-          rule fills a set, so it has one candidate per bank,              density figure; a smaller class sets its      top_acl_fill_warn_exact
-          which stops near 50% at any walk depth.                          bit in STATUS[19:16]
-DR11      Common lines (deny ip 10.0.0.0/8 any, permit icmp any   medium   a rule stores every bit, and its set is a     top_acl, top_acl_corner
-          any, port ranges, IPv6 host rules) have no index                 per-bank matrix over the class's whole fixed
-          window, so they all share the ACL overflow store and             material; the example layout gives each
-          a typical edge ACL completes FULL with the banks                 common shape a class
-          empty.
-DR12      Range checker 3 is moved from 1024-2047 to 6000-6100    medium   two pools of checkers, each one 32-bit        top_acl_range,
-          in two writes; between them it reads 1024-6100 and a             register written at once; searches accepted   top_acl_range_reduced
-          packet to port 3000 is matched by neither list.                  after the write response see the new range
-R23       A fill whose ACL overflow store is already full of      medium   the density figure is stated for a fill that  top_acl_fill_v4_exact
-          other rules reaches its first FULL near 80%, while one           starts with the store empty, with the full
-          that starts empty reaches 90%; the figure could be read          store's case stated beside it
+========= ======================================================= ======== ============================================= ==========================
+Case      Failing case                                            Severity Fix                                           Covered by
+========= ======================================================= ======== ============================================= ==========================
+DR10      An ACL class on two banks filled with random rules. A   medium   four banks are the stated minimum for the     csr (one to three banks
+          rule fills a set, so it has one candidate per bank,              density figure; a smaller class sets its bit  set the bit, four clear
+          which stops near 50% at any walk depth.                          in STATUS[19:16]                              it), every top_acl run
+                                                                                                                         (ACL classes 1 and 3 of
+                                                                                                                         the example layout). The
+                                                                                                                         dense fill on four banks
+                                                                                                                         comes with the move search
+                                                                                                                         and is not built yet
+DR11      Common lines (deny ip 10.0.0.0/8 any, permit icmp any   medium   a rule stores every bit, and its set is a     top_acl and
+          any, port ranges, IPv6 host rules) have no index                 per-bank matrix over the class's whole fixed  top_acl_reduced (the
+          window, so they all share the ACL overflow store and a           material; the example layout gives each       common shapes in 48 and 4
+          typical edge ACL completes FULL with the banks empty.            common shape a class                          tables, every status
+                                                                                                                         within the model's
+                                                                                                                         bounds), acl_hash (sets
+                                                                                                                         against the independent
+                                                                                                                         vectors), acl_key,
+                                                                                                                         acl_class. No test checks
+                                                                                                                         yet that the example
+                                                                                                                         layout gives no FULL
+DR12      Range checker 3 is moved from 1024-2047 to 6000-6100 in medium   two pools of checkers, each one 32-bit        top_acl_checker and
+          two writes; between them it reads 1024-6100 and a                register written at once; searches accepted   top_acl_checker_reduced
+          packet to port 3000 is matched by neither list.                  after the write response see the new range    (old or new range on every
+                                                                                                                         result, never a mix),
+                                                                                                                         top_acl_path and
+                                                                                                                         top_acl_path_reduced, csr
+                                                                                                                         (range_cfg changes whole
+                                                                                                                         at B)
+R23       A fill whose ACL overflow store is already full of      medium   the density figure is stated for a fill that  the ACL dense fill, which
+          other rules reaches its first FULL near 80%, while one           starts with the store empty, with the full    comes with the move search
+          that starts empty reaches 90%; the figure could be read          store's case stated beside it                 and is not built yet
           either way.
-R24       An ACL class of eight banks: the first read returns     medium   the enable check limits an ACL class to four  top_acl_mgmt
-          eight candidate rows and a resident rule's read seven,           banks, the number the insert's registers
-          more than the insert keeps.                                      hold
-R25       A CLASS_CFG write alone, then an enable: the banks are  medium   the first enable after a write of any class   top_acl_mgmt
-          cleared but the ACL overflow store was not, so half of           register empties the ACL overflow store and
-          a table survived.                                                zeroes ACL_OCC and ACL_OVF_COUNT
-R26       Five server lines in one /24 in each of many tables:    medium   the example layout states what it fits and    top_acl_corner (one
-          the fifth of each table spills, and the 33rd table               which class to add for such lists             rule past a sharing
-          completes FULL with the banks nearly empty.                                                                    limit)
-R27       The specification allowed two insert transactions for   low      one transaction of at most 19 maintenance     top_acl (command
-          ACL_INSERT while the plan uses one, doubling its stated          cycles, and the bound that follows from it    limits)
-          bound, and described the move search breadth first.              (5,247 cycles at full size); the search is
-                                                                           described depth first
-R28       The walk of the route classes, run to depth 8 over a    medium   a search of every way to make room with at    top_acl_fill_v4_exact,
-          four-bank ACL class, reached the first FULL at 85.5% on          most two moves, reading the sets of at most   top_acl_corner (move
-          average and 84.2% at worst, below 85% on 5 of 24 fills.          15 rules (90.7% on average, 89.6% at worst    search cases)
+R24       An ACL class of eight banks: the first read returns     medium   the enable check limits an ACL class to four  csr (a class on five banks
+          eight candidate rows and a resident rule's read seven,           banks, the number the insert's registers hold fails the enable check).
+          more than the insert keeps.                                                                                    No top-level case yet
+R25       A CLASS_CFG write alone, then an enable: the banks are  medium   the first enable after a write of any class   csr (a clear after a
+          cleared but the ACL overflow store was not, so half of           register empties the ACL overflow store and   CLASS_CFG, ACL_CFG or
+          a table survived.                                                zeroes ACL_OCC and ACL_OVF_COUNT              ACL_LEN write alone, none
+                                                                                                                         after a checker write),
+                                                                                                                         acl_ovf (OVF_CLEAR empties
+                                                                                                                         the store). No top-level
+                                                                                                                         case yet
+R26       Five server lines in one /24 in each of many tables:    medium   the example layout states what it fits and    top_acl_ovf and
+          the fifth of each table spills, and the 33rd table               which class to add for such lists             top_acl_ovf_reduced (one
+          completes FULL with the banks nearly empty.                                                                    rule past the sharing
+                                                                                                                         limit is FULL with the
+                                                                                                                         store full and is then
+                                                                                                                         placed in the store),
+                                                                                                                         acl_ins
+R27       The specification allowed two insert transactions for   low      one transaction of at most 19 maintenance     acl_ins (one transaction
+          ACL_INSERT while the plan uses one, doubling its stated          cycles, and the bound that follows from it    of two operations), the
+          bound, and described the move search breadth first.              (5,247 cycles at full size); the search is    engine checker in every
+                                                                           described depth first                         top-level test (at most 19
+                                                                                                                         operations a transaction).
+                                                                                                                         The move search is not
+                                                                                                                         built yet
+R28       The walk of the route classes, run to depth 8 over a    medium   a search of every way to make room with at    not built yet: the move
+          four-bank ACL class, reached the first FULL at 85.5% on          most two moves, reading the sets of at most   search, its cases and the
+          average and 84.2% at worst, below 85% on 5 of 24 fills.          15 rules (90.7% on average, 89.6% at worst    dense fill
                                                                            over 96 fills in a model of the class)
-========= ======================================================= ======== ============================================= ======================
+========= ======================================================= ======== ============================================= ==========================

@@ -271,6 +271,9 @@ top_reset    Reset with searches, commands and stalled outputs in flight, and
              in the first cycle after reset, and a search and a command
              offered from that cycle and accepted in the first cycle after
              the init sweep.
+top_acl      ACL classification: the random test, its directed, checker,
+             overflow, flip and reset cases, and top_acl_path, each at both
+             sizes (see ACL classification).
 ============ ==================================================================
 
 Figures
@@ -340,6 +343,7 @@ flips in other banks keep their 4,096-cycle bound). At the reduced size the
 first two run at every phase of the age tick.
 ``csr_fault`` runs the fault queue against a queue model for 200,000 random
 cycles, with pops, pushes of the head's slot and pushes into a full queue.
+The ACL cases of the unit testbenches are listed under ACL classification.
 
 Proofs
 ------
@@ -933,13 +937,13 @@ minutes and 107.1. No run held to two cores was made on this tree.
 ACL classification
 ------------------
 
-This section plans the tests of version 1.1's ACL classification, which the
-RTL of version 1.0 does not have yet.
-
-The plan follows the section ACL classification of the interface
-specification. Only the reference model and its own test exist so far. The
-harness changes and every test below are still to be written, and none of them
-has been run.
+Version 1.1 adds ACL classification, which is built in part. Every search
+makes the ACL lookup beside the route lookup, and the ACL registers, the range
+checkers, ACL_INSERT without the move search, ACL_DELETE and ACL_MODIFY are in
+the RTL. FLUSH_ACL completes BAD_COMMAND. The tests follow the section ACL
+classification of the interface specification. Those of the parts not built
+yet (the move search, FLUSH_ACL and the ACL figures) are planned below and not
+written, and neither are the ACL cover points and proofs.
 
 ACL reference model
 ~~~~~~~~~~~~~~~~~~~
@@ -964,18 +968,15 @@ the specification's Rule layout describes, ACL commands find only copies
 stored as ACL_INSERT stores them in a candidate set or the ACL overflow store,
 and FLUSH_ACL empties every set holding a rule of its table. A way can be
 marked correctable, uncorrectable or under repair, and the model tells for
-each search whether acl_error must be 1, must be 0 or may be either. The
-model's own self-test (``acl_model`` and ``acl_model_reduced`` in ``make
-test``) checks it against values worked by hand from the specification and
-against the set-function vectors of ``dv/tests/cases/acl_hash_vectors.txt``,
-which an independent implementation (``acl_hash_vectors.py`` beside it)
-writes.
+each search whether acl_error must be 1, must be 0 or may be either.
 
-Its own test (``acl_model`` and ``acl_model_reduced`` in
+The model's own test (``acl_model`` and ``acl_model_reduced`` in
 ``dv/unit/acl_model``) works hand-made cases of the matching, status and class
-rules and checks the set function against vectors made by an independent
-Python implementation, the worked example of the specification among them
-(sets 0xD6C and 0x9E0, and 0x9CB for a class that fixes only the table).
+rules from the specification. It also checks the set function against the
+vectors of ``dv/tests/cases/acl_hash_vectors.txt``, which an independent
+Python implementation (``acl_hash_vectors.py`` beside it) writes, the worked
+example of the specification among them (sets 0xD6C and 0x9E0, and 0x9CB for
+a class that fixes only the table).
 
 A result is checked against a set of acceptable ACL answers. An answer is a
 hit with its result and priority, or the miss, with acl_hit, acl_result and
@@ -984,26 +985,25 @@ acl_priority all 0. The set is built like the route answers:
 * When several matching rules share the largest priority, each of them gives
   an answer. The result must then carry that priority and the result of one of
   the tied rules.
-* The set is taken over every prefix of the commands whose header beat was
+* The set is taken over every prefix of the ACL commands whose header beat was
   taken and whose completion header was not, once with their ACL_INSERTs
   applied and once without, because an ACL_INSERT may still complete FULL. A
-  command in flight is thus seen complete or not started, and a FLUSH_ACL in
-  flight leaves the whole table or none of it.
+  command in flight is thus seen complete or not started.
 * While a range checker write is open, a search may see either register. The
-  harness's write task announces the new value four cycles before it raises
-  ``s_axil_awvalid``, and every search accepted from then until the response
-  gets two sets, one built with the old register and one with the new, each
-  over the commands in flight. With B the first cycle of the response, a
-  search accepted in B - 4 or earlier must be in the old set, one accepted in
-  B or later in the new set, and one in between in either. A result that
-  arrives before B is known belongs to a search accepted at least 12 cycles
-  before B, so it must be in the old set.
+  harness's write task announces the new value when it takes the AXI4-Lite
+  port, before it raises ``s_axil_awvalid``, and every search accepted from
+  then until the response gets two sets, one built with the old register and
+  one with the new, each over the commands in flight. With B the first cycle
+  of the response, a search accepted in B - 4 or earlier must be in the old
+  set, one accepted in B or later in the new set, and one in between in
+  either. A result that arrives before B is known may be in either set.
 * While the engine changes its enable the miss is added, and a search accepted
   while disabled must return the miss with acl_error 0.
 
 A range put together from the lo and hi of two writes is in neither set when
 the test's ports lie between the old and the new range, so such a mix fails
-the check.
+the check. A flagged result may also be a miss or any matching rule of the
+stored view, because a set with an uncorrectable way can lose its rule.
 
 Command outcomes are decided when the completion header is taken, in order,
 from the committed state. EXISTS, NOT_FOUND, BAD_COMMAND and DISABLED are
@@ -1016,348 +1016,401 @@ complete FULL when the certain entries fill the store. Any rule may complete
 FULL only when the certain and the possible entries together reach
 ACL_OVF_DEPTH, and a class rule only when none of its candidate sets is
 certainly free as well. Otherwise OK is required, and between the two bounds
-both are accepted. The model does not refuse FULL below the density figure,
-which the fill tests check themselves.
+both are accepted. A test can mark a class of four banks or more whose rules
+draw their fixed material uniformly, and the model then refuses FULL below
+85% of its slots. No present test marks a class, because that figure needs
+the move search.
 
-The route model and its checks stay as they are. The harness keeps one list of
-commands in flight in arrival order and applies each completion through the
-model of its opcode. The route answer and the ACL answer of a search are
-checked as a pair taken from the same prefix of that list, so a result cannot
-show an ACL command as done while a route command ahead of it is not started.
-The error flag must stay 0 for a fault in an ACL bank, and acl_error must stay
-0 for a fault in a route bank, the overflow store or the default table. The
-route model's bank lists hold route banks only, so none of its error or
-stuck-slot expectations names an ACL bank. Every present top-level test also
-runs on the widened harness, with no ACL class enabled, and each of its
-results must then be the ACL miss with acl_error 0.
+The route model and its checks stay as they are. The ACL model keeps its own
+list of ACL commands in flight, and each completion is applied through the
+model of its opcode. The route answer and the ACL answer of a search are each
+checked against their own list, not as a pair from one prefix of all the
+commands in flight. The error flag must stay 0 for a fault in an ACL bank,
+and acl_error must stay 0 for a fault in a route bank, the overflow store or
+the default table. The route model's bank lists hold route banks only, so
+none of its error or stuck-slot expectations names an ACL bank. Every
+top-level test runs on the widened harness, and with no ACL class enabled
+each of its results must be the ACL miss with acl_error 0.
 
-Harness changes
-~~~~~~~~~~~~~~~
+Harness
+~~~~~~~
 
 The ACL tests share the harness and the builds of the other top-level tests.
-``dv/tb/wtn_acl_model.sv`` joins the harness sources, and each test is a
+``dv/tb/wtn_acl_model.sv`` is among the harness sources, and each test is a
 module in ``dv/tests/top_acl*/``, instantiated in ``tb_top_tests`` and started
 by its plusarg.
 
-===================== ========================================================
-Part                  Change
-===================== ========================================================
+===================== ==========================================================
+Part                  ACL side
+===================== ==========================================================
 search driver         drives ``s_search_src_addr``, ``s_search_proto``,
                       ``s_search_sport``, ``s_search_dport``,
-                      ``s_search_l4_valid`` and ``s_search_acl_id``. A search
-                      aims at a committed rule (both addresses inside its
-                      prefixes, protocol and ports that meet its specs,
-                      l4_valid 1 when a port spec needs it and random
-                      otherwise), at a route (ACL fields of a random table) or
-                      at nothing. The low bits of an IPv4 source are random,
-                      as they are for the destination. Directed searches give
-                      every field
-monitor               records the new fields with each search, checks the ACL
-                      fields with the route fields as one pair, records B of
-                      every checker write, and counts ACL result kinds, ties
-                      and flagged results for the final summary
-command builders      ``acl_cmd`` for ACL_INSERT, ACL_DELETE and ACL_MODIFY
-                      (header with the table id in bits 47 to 32, destination,
-                      source, rule and data beats), ``flush_acl_cmd``, and
-                      READ_SLOT and WRITE_SLOT of an ACL overflow entry
-                      (location bits 63 and 62, beats A to G), each with
-                      malformed variants for every case of the specification.
-                      The completion check expects 8 beats for a successful
-                      READ_SLOT of an ACL overflow entry
-registers             ``acl_configure`` writes ACL_CFG and ACL_LEN of the four
-                      ACL classes and BANK_OWNER with the four-bit class (8 +
-                      a) from the model's plan, beside ``configure``, before
-                      the enable. ``write_checker`` writes SRC_RANGE n or
-                      DST_RANGE n with the announcement above and updates the
-                      model at B. Readers for STATUS[19:16], ACL_OCC,
-                      ACL_OVF_COUNT, PARAM2 and COUNTER 16 and 17
-ACL bank backdoor     decodes a set of an ACL bank into a rule by the Rule
-                      layout table of the specification, encodes a rule for
-                      the READ_SLOT and WRITE_SLOT checks, finds a rule in its
-                      candidate sets and counts the valid slots of each ACL
-                      class. It keeps its own field offsets, taken from that
-                      table, so that a slip in the shared offsets of
-                      ``wtn_defs.vh`` shows as a mismatch. Flips and stuck
-                      bits use the present backdoor, with rows named bank x
-                      SETS + set
-ACL overflow backdoor reads every entry through one hierarchical path (a
-                      define beside ``WTN_BANK_MEM``, set once ``wtn_acl_ovf``
-                      exists) to count valid entries against ACL_OVF_COUNT and
-                      to find a rule. It never writes, because the store has
-                      no check bits to test
-error expectations    a flip in an ACL way names its set. acl_error must be
-                      set on every search whose set in that bank, computed by
-                      the model from the search's own fields, is the flipped
-                      set, until the backdoor shows the set repaired, and must
-                      be 0 on a search that reads no faulty ACL set
-===================== ========================================================
+                      ``s_search_l4_valid`` and ``s_search_acl_id``. With ACL
+                      traffic on, a share of the searches aims at a rule of the
+                      test's list (both addresses inside its prefixes, its
+                      protocol where the rule fixes one and else 1, 6, 17 or any
+                      value, and ports that meet its specs most of the time and
+                      otherwise fall just outside a checker's range or
+                      anywhere). The others aim at routes or at nothing, with
+                      random ACL fields of one of the test's tables. l4_valid is
+                      0 on 5% of the searches. Directed searches give every
+                      field
+monitor               records the ACL fields of each accepted search and builds
+                      its acceptable ACL answers at once, checks acl_hit,
+                      acl_result, acl_priority and acl_error of every result,
+                      records B of every checker write, and counts ACL hits,
+                      flagged results, ties and searches met by a checker write
+                      for the final summary
+command builders      ``acl_insert``, ``acl_delete`` and ``acl_modify`` build
+                      packets from the model's rule, and ``acl_flush`` builds
+                      FLUSH_ACL, which the model expects to complete BAD_COMMAND
+                      while FLUSH_ACL is not built. A test can change a built
+                      packet and send it with its model command
+                      (``acl_send_packet``) for the malformed cases. Every ACL
+                      completion is held to the statuses the model allows, and
+                      every FULL is printed with its rule
+registers             the test sets the ACL class plan in the model, and
+                      ``configure`` writes ACL_CFG and ACL_LEN of the four ACL
+                      classes and BANK_OWNER with the four-bit class (8 + a)
+                      beside the route classes, before the enable.
+                      ``write_checker`` writes SRC_RANGE n or DST_RANGE n with
+                      the announcement above and updates the model at B.
+                      ``check_acl_occupancy`` holds ACL_OCC of every enabled ACL
+                      class and ACL_OVF_COUNT to the model's bounds
+ACL bank backdoor     reads and writes ACL sets through the bank backdoor, with
+                      rows named bank x SETS + set. The model's own encoding of
+                      the Rule layout table (``acl_row``, ``acl_row_state``)
+                      turns a set into a rule and back, so a slip in the shared
+                      offsets of ``wtn_defs.vh`` shows as a mismatch. Flips use
+                      the present backdoor, and a test marks the way in the
+                      model
+ACL overflow store    has no backdoor yet. Tests see it through ACL_OVF_COUNT
+                      and searches
+error expectations    a way marked correctable or uncorrectable makes acl_error
+                      required on every search whose set in that bank, computed
+                      by the model from the search's own fields, is the marked
+                      set, and a way under repair allows either value. A search
+                      that reads no marked set must have acl_error 0
+===================== ==========================================================
 
-top_acl
-~~~~~~~
+Top-level ACL tests
+~~~~~~~~~~~~~~~~~~~
 
-``top_acl`` is the random top-level test of the feature, the ACL side of
-``top_lookup``. At full size it writes the example layout of the specification
-(two route classes, and ACL classes 0 to 3 on banks 4 to 15) and checks that
-the enable passes with the density_warn bits that the specification names,
-those of ACL classes 1 and 3 in STATUS[19:16] and of route class 4 in
-STATUS[15:8]. Under light search load it then loads 200 IPv4 routes of /20 to
-/32 (mostly /24) and 50 IPv6 routes of /32 to /64 in four VRFs with defaults
-in two, a few IPv4 routes shorter than /16 for the overflow store, and about
-20 rules in each of 32 tables, of the shapes below.
+Each test runs at the full size and, as ``<test>_reduced``, at the reduced
+size, with ACL_ID_BITS 2 (four tables), two checkers in each pool and an ACL
+overflow store of four entries. The runs of ``top_acl`` take their case from
+``+CASE``, so ``top_acl_directed`` is ``+top_acl +CASE=directed``. Every
+search is checked against both models as above, and every result that was not
+held up must come 12 cycles after its search.
 
-==================== ============================================ ============
-Held by              Shape                                        Per table
-==================== ============================================ ============
-ACL class 0          permit tcp any host A eq 22                  4
-ACL class 0          permit tcp any P/24 range n (destination     2
-                     pool)
-ACL class 0          other IPv4 rules with destination /24 to     3
-                     /32, random sources and specs
-ACL class 1          deny ip P/8 any                              2
-ACL class 2          permit udp any any eq 53, permit icmp any    3
-                     any, permit tcp any any range n
-ACL class 3, type 2  IPv6 rules with both prefixes at /64 or      4
-                     shorter and the destination at /32 or longer
-ACL class 3, type 3  permit tcp any host H eq 22 (IPv6,           2
-                     destination /128, source any)
-ACL overflow store   IPv6 rule with a source host and destination one in every
-                     any                                          fourth table
-==================== ============================================ ============
+At full size the tests write the example layout of the specification:
 
-The draw keeps every class rule within the sharing limit of its class (at most
-four class-0 rules of a table per destination /24, two class-1 rules per
-source /8, one protocol line per protocol, two IPv6 rules of a table per
-destination /32), so only the rules with no class go to the ACL overflow
-store, and the draw holds them at 16 or fewer. Priorities are distinct within
-a table and ordered so that rules overlap (host lines above /8 lines above
-protocol lines), except in every fourth table, where two overlapping rules
-share the top priority. Before the load, checkers 0 to 3 of both pools get
-ranges such as 1024 to 2047 and 6000 to 6010, and the range rules name them.
+============== ============ ====================================================
+Class          Banks        Holds
+============== ============ ====================================================
+route 0        0, 1         IPv4 /16 to /32, P = 24
+route 4        2, 3         IPv6 /24 to /64, P = 32
+ACL 0          4 to 7       IPv4, destination /24 to /32, any source
+ACL 1          8, 9         IPv4, destination /23 or shorter, source /8 or
+                            longer
+ACL 2          10 to 13     IPv4, any lengths, exact protocol
+ACL 3          14, 15       IPv6, destination /32 or longer, any source
+============== ============ ====================================================
 
-Then searches saturate the port while 300 operations run: ACL_INSERT,
-ACL_DELETE and ACL_MODIFY of rules of every shape, route inserts, deletes and
-modifies, a FLUSH_ACL of one table followed by its reload, and two checker
-rewrites. In the second half ``m_result_ready`` and ``m_cpl_tready`` drop at
-random and ``s_cmd`` has gaps. Searches aim at rules 60% of the time, at
-routes 20% and at nothing otherwise. A phase of 100 commands sent one at a
-time with ``m_cpl_tready`` high follows, and the run ends with 5,000 cycles of
-mostly misses. That is about 1,000 commands to load and about 50,000 searches
-in all.
+ACL classes 1 and 3 have two banks, so their density_warn bits are set. The
+reduced size has two banks, and ``top_acl`` gives both to one IPv4 ACL class
+that fixes the table and the protocol, so the routes live in the overflow
+store and the defaults.
 
-The test checks:
+================= ==============================================================
+Test              What it checks
+================= ==============================================================
+top_acl           The random test of the feature, the ACL side of
+                  ``top_lookup``. After the layout, STATUS[19:16] must show the
+                  bits that the model computes, and every checker of both pools
+                  gets a random range. Under light search load the test loads
+                  300 IPv4 routes of /22 to /32 and 60 IPv6 routes of /32 to /64
+                  in four VRFs with defaults in two (6 and 2 at the reduced
+                  size), then 500 rules (40) in 48 tables (4) of nine shapes:
+                  permit tcp any host A eq 22, deny ip P/8 any, permit udp any
+                  any eq a service port, permit icmp any any, permit tcp any
+                  D/24 with a destination checker, permit tcp S any with
+                  checkers on the ports, IPv6 rules with both prefixes at /64 or
+                  shorter, IPv6 destination hosts eq 22 or 443, and IPv6 source
+                  hosts, which no class of the layout takes. Lengths scale with
+                  the address width at the reduced size. One priority in 20 is a
+                  shared value, so overlapping rules tie. Then searches saturate
+                  the port while 400 operations run (300), a quarter of them
+                  route inserts, deletes and modifies and the rest ACL_INSERT,
+                  ACL_DELETE and ACL_MODIFY, with a checker rewrite every 50
+                  operations. A quarter as many ACL operations follow with
+                  ``m_result_ready`` and ``m_cpl_tready`` low at random and gaps
+                  in ``s_cmd``. The test requires at least 15 accepted searches
+                  in every 16-cycle window of the saturated phase, over at least
+                  1,000 windows, and an ACL hit on at least one result in ten.
+                  ACL_OCC and ACL_OVF_COUNT must be within the model's bounds
+                  after the load and at the end, and COUNTER ACL_HITS and
+                  ACL_ERR_RESULTS must equal the harness's counts
+top_acl_directed  Directed cases at light load. Before each search the model
+                  must give the one answer that the case intends, so a model
+                  fault cannot hide a design fault. VERSION (still 1.0), PARAM2,
+                  ACL_CFG and ACL_LEN read as written. Three tcp rules of one
+                  table with the destination port exact 22, on a checker and any
+                  are searched with l4_valid 1 and 0 and ports inside and
+                  outside, and with l4_valid 0 only the rule with both ports any
+                  matches. ACL_INSERT of a present rule completes EXISTS and
+                  keeps the stored priority and result, ACL_MODIFY changes them,
+                  ACL_DELETE removes the rule, and ACL_DELETE and ACL_MODIFY of
+                  an absent rule complete NOT_FOUND. Two rules of one priority
+                  on one host are searched 20 times, with either result
+                  accepted. One rule (udp eq 53) is inserted in every table (48
+                  at full size, 4 reduced) with its own result, each table's
+                  searches hit its own, and ACL_DELETE in the last table removes
+                  only that one. FLUSH_ACL completes BAD_COMMAND and changes
+                  nothing. Malformed packets (table id 2^ACL_ID_BITS, either
+                  length above the family width, protocol kind 2, port kind 3 on
+                  either port, checker number RANGE_CHECKERS, a packet one beat
+                  short) complete BAD_COMMAND and store nothing. Last, one rule
+                  is searched in every cycle while it is inserted, modified
+                  twice and deleted, three times over, and at least 9 writes of
+                  its candidate sets must meet a search
+top_acl_checker   DR12. Table 0 holds tcp with destination checker n (the last
+                  of the pool) at priority 100, udp with source checker n at 90,
+                  and tcp any at 5, with checker n of both pools at 1024 to
+                  2047. Searches saturate the port, each a tcp or udp packet
+                  with ports from 0, 1024, 1500, 2047, 2048, 3000, 5999, 6000,
+                  6050 and 6100 and l4_valid 0 on one in 20. Meanwhile 60 writes
+                  move the destination checker between 1024 to 2047 and 6000 to
+                  6100 and the source checker with it, and two more give the
+                  destination checker lo above hi and then the whole range. After
+                  30 writes ``m_result_ready`` drops at random. Every
+                  result must meet the checker rule of the answers above, so a
+                  range made of the lo and hi of two writes fails (a port of
+                  3000 hits only under 1024 to 6100). At least 100 searches must
+                  meet a write, and the checker reads back its value in the
+                  middle and at the end
+top_acl_ovf       The ACL overflow store full. ACL_OVF_DEPTH rules that no class
+                  takes (IPv6 source hosts at full size, IPv4 rules with
+                  protocol any at the reduced size) complete OK, ACL_OVF_COUNT
+                  reads ACL_OVF_DEPTH and a search finds each. One more rule
+                  with no class completes FULL and is not found. Then rules that
+                  share the whole fixed material of one class (table 1 and udp,
+                  in ACL class 2 at full size) fill its one candidate set per
+                  bank, and the next completes FULL. After ACL_DELETE of a rule
+                  in the store, the refused rule completes OK and is found,
+                  ACL_OVF_COUNT reads ACL_OVF_DEPTH again, and the deleted rule
+                  is not found. ACL_OCC and ACL_OVF_COUNT are checked against
+                  the model along the way
+top_acl_flip      Memory errors in ACL sets, with the scrubber stopped so that
+                  searches report them, beside 20 other rules at full size. A
+                  single-bit flip in one way of a resident rule, check bits
+                  included: every search of the set must set acl_error and
+                  return the rule until the backdoor shows the set repaired,
+                  which must happen within 4,096 cycles of the flip, and
+                  FAULT_STAT stays at 0. A double-bit flip in one way of another
+                  rule: searches ignore the rule, FAULT_HEAD holds one UNCORR
+                  entry with its bank, set and way, ACL_DELETE and ACL_MODIFY
+                  complete NOT_FOUND, and ACL_INSERT places the rule again in
+                  another candidate set of its class. WRITE_SLOT of every way
+                  empty then frees the set. COUNTER ACL_HITS and
+                  ACL_ERR_RESULTS, ACL_OCC and ACL_OVF_COUNT are checked at the
+                  end
+top_acl_reset     Reset in mid-traffic. After routes and 125 rules (10 at the
+                  reduced size) are loaded, each of two rounds runs 20 ACL
+                  operations under saturating searches with ``m_result_ready``,
+                  ``m_cpl_tready`` and ``s_cmd`` held back at random, and resets
+                  the engine for five cycles in the first round and one in the
+                  second. No ready or valid output may be high during reset. An
+                  ACL_INSERT offered at once completes DISABLED, and in the
+                  first cycles after reset DST_RANGE 0 reads 0x0000FFFF and
+                  ACL_CFG 0 and ACL_OVF_COUNT read 0. The first search and the
+                  first command must be accepted no earlier than SETS cycles
+                  after reset and no later than SETS + 64. The layout is then
+                  written again, its density_warn bits checked, and rules loaded
+                  and searched
+top_acl_path      The search path on rules written by WRITE_SLOT, in
+                  ``dv/tests/top_acl_path``. At full size it uses the example
+                  layout with 80 IPv4 and 30 IPv6 routes. At the reduced size
+                  ACL class 0 (IPv4, destination /4 to /8) owns bank 0 and ACL
+                  class 1 (IPv4, exact protocol) owns bank 1. 16 random rules
+                  per class (6 at the reduced size) are written way by way into
+                  a free candidate set that the model computes, beside range
+                  rules on the last checker of each pool, two rules of one table
+                  and priority in two classes with a third in the ACL overflow
+                  store, and up to 8 rules with no class (3) that ACL_INSERT
+                  puts in the store. Then come 4,000 back-to-back searches
+                  (3,000), 70% of them aimed at rules, 200 at the tie, half as
+                  many again with ``m_result_ready`` at 50%, 300 searches while
+                  disabled, which must miss, and 300 after the enable. With the
+                  scrubber stopped, two single-bit flips in random ways of
+                  written rules must give acl_error with the right rule and be
+                  repaired within 4,096 cycles, and a double-bit flip must hide
+                  the rule with acl_error until WRITE_SLOT writes the way again.
+                  Last, under back-to-back searches of the range rules, the
+                  destination checker moves from 1024 to 2047 to 6000 to 6100,
+                  back, and to lo above hi, and the source checker to 6000 to
+                  6100 and to lo 65535 and hi 0. ACL_OCC and ACL_OVF_COUNT are
+                  held to the model's bounds, which are exact here because every
+                  class rule was written by WRITE_SLOT, and COUNTER ACL_HITS and
+                  ACL_ERR_RESULTS must equal the harness's counts. The run must
+                  see at least one tie, two flagged results, five searches in
+                  checker writes and two rules in the store
+================= ==============================================================
 
-* every route and ACL result against the models as above, with its tag and in
-  order;
-* the latency of 12 cycles on every result that was not held up;
-* at least 15 accepted searches in every 16-cycle window of the saturated
-  phase, over at least 1,000 windows;
-* that no ACL_INSERT completes FULL (DR11), and that ACL_OVF_COUNT stays
-  between the model's certain entries and its certain and possible entries
-  together;
-* in the one-at-a-time phase, each ACL command within its time bound of
-  Bounds, and at most 19 maintenance cycles per ACL_INSERT by COUNTER
-  MAINT_CMD;
-* at the end, ACL_OCC of every ACL class against a backdoor count of its valid
-  slots, every committed rule found exactly once (in one of its candidate sets
-  or in the ACL overflow store), and COUNTER ACL_HITS and ACL_ERR_RESULTS
-  against the harness's own counts.
+ACL unit tests
+~~~~~~~~~~~~~~
 
-``top_acl_reduced`` runs the same steps at the reduced size, where the example
-layout does not fit in two banks. It takes three layouts in turn, each written
-after a layout change that must clear the ACL banks and the ACL overflow store
-and zero ACL_OCC and ACL_OVF_COUNT. The first gives bank 0 to an IPv4 route
-class and bank 1 to an IPv4 ACL class fixing the table and the destination /4.
-The second gives both banks to one IPv4 ACL class fixing the table and the
-protocol, so that inserts move rules between the banks, and the routes live in
-the overflow store and the defaults. The third gives bank 0 to an IPv6 route
-class and bank 1 to an IPv6 ACL class that holds types 2 and 3. Each layout
-takes 500 operations over the four tables and both checkers of each pool,
-about 120,000 searches in all. The ACL overflow store of four entries fills
-within a few dozen inserts, so spills, failed move searches and FULL are
-common here, and every status is held to the model's bounds. The no-FULL check
-of DR11 applies to the full size only.
+The ACL leaf units have testbenches of their own, and the testbenches of the
+units that gained ACL logic have ACL cases. Every expected value comes from
+the ACL model or from a model in the testbench. The last column gives the
+sizes that ``make test`` runs, and ``make regress`` runs the other size too
+where the unit has one (``cmp_full``, ``csr_reduced``, ``cmd_reduced`` and the
+reduced runs of the five leaf tests).
 
-Directed ACL cases
-~~~~~~~~~~~~~~~~~~
+========== ====================================================== ==============
+Bench      ACL cases                                              make test
+========== ====================================================== ==============
+acl_hash   wtn_acl_hash of every bank against the independent     full
+           vectors, the specification's worked example,
+           single-bit words for the columns and random material
+acl_key    wtn_acl_mask, wtn_acl_hash and wtn_acl_range against   full
+           the model: the mask for each flag and every minimum,
+           the worked example, the sets of rules and searches,
+           and checker hits at and around lo and hi, with lo
+           above hi and at the reset value
+acl_class  wtn_acl_class against the model's class choice: both   full
+           ends of every range, each flag, the family, IPv6
+           stored shapes, ownership codes, and random class
+           tables
+acl_rule   wtn_acl_pack, wtn_acl_unpack and wtn_cmp_acl against   full
+           the model: every shape packed and unpacked, searches
+           inside, near and outside random rules, identity
+           against near keys, and the WRITE_SLOT corner cases
+acl_ovf    wtn_acl_ovf against the model: write, read, update,    full
+           flush of a table, clear, search and identity against a
+           scan of the entries, the lowest entry on a tie, an
+           operation in the cycle after a search of its entry,
+           the live count, and reset
+acl_ins    wtn_ins on ACL_INSERT against a responder: one ACL_KEY both
+           read and one write or NOP for every insert, placement
+           in a free candidate set, spill, FULL, EXISTS in a bank
+           and in the store, poisoned ways, near identities,
+           random rules with backpressure, reset in mid-insert,
+           and a route INSERT after ACL commands
+acl_del    wtn_del on ACL_DELETE and ACL_MODIFY in banks, the     both
+           store and both, NOT_FOUND beside near identities,
+           corrected and uncorrectable ways, FLUSH_VRF reading
+           and writing no ACL bank, READ_SLOT and WRITE_SLOT of
+           ACL overflow entries, and random cases
+acl_model  the model itself, as above                             both
+key        the ACL side of wtn_key: ACL sets in banks of every    both
+           owner, ACL_KEY reads, checker hits at and around the
+           bounds and with lo above hi, and layouts mixing ACL
+           and route banks
+cmp        rule compare in ACL banks, ACL_KEY identity, single    reduced
+           and double flips, and no route match in an ACL bank
+arb        priority arbitration: the highest priority, the lowest both
+           bank on a tie, the ACL overflow store only when
+           strictly higher, forced misses and acl_error
+csr        ACL registers, the ACL conditions of the enable check  full
+           (a class on five banks among them), STATUS[19:16], the
+           dirty flag after ACL_CFG and ACL_LEN writes and none
+           after checker writes, and range_cfg changing whole at
+           B
+regs       the ACL registers and fields of ``sw/wtn_regs.h`` on   reduced
+           the whole design
+cmd        parse of every ACL layout, the malformed cases,        full
+           normalization, ACL overflow slot beats, FLUSH_ACL
+           completing BAD_COMMAND, and reset in an ACL packet
+========== ====================================================== ==============
 
-The directed cases are grouped into five tests, each run at full size and at
-the reduced size: ``top_acl_corner``, ``top_acl_range``, ``top_acl_ecc``,
-``top_acl_reset`` and ``top_acl_mgmt``, with their ``_reduced`` runs. At the
-reduced size a case uses checker 1 for checker 3 and the four tables for 256.
-Each case writes the layout it needs, and every search is checked against the
-models as in ``top_acl``.
+Planned cases not written yet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-================ ============== ============================================== ==============================================
-Case             Test           Stimulus                                       Checked
-================ ============== ============================================== ==============================================
-L4-valid 0       top_acl_corner Rules on the same addresses and protocol with  With l4_valid 0 only rules whose port specs
-                                each port spec kind on each port, the higher   are both any match, so the result is the best
-                                priorities on the port specs, a tcp rule with  of those, and with l4_valid 1 the best of all.
-                                no ports, and a class with exact_dport.        The class with exact_dport gives no hit to a
-                                Searches of every rule with l4_valid 0 and 1,  search with l4_valid 0, whatever its ports.
-                                ports inside and outside the specs.
-checker rewrite  top_acl_range  DR12. Destination checker 3 at 1024 to 2047,   Every result is in the old set when accepted
-                                named by rules in the banks and by one in the  at B - 4 or earlier, in the new set at B or
-                                ACL overflow store, above a catch rule of      later, and in either in between. The hit that
-                                lower priority. Saturating searches with ports only 1024 to 6100 (or 6000 to 2047) would give
-                                1023, 1024, 1500, 2047, 2048, 3000, 5999,      never appears. Every write is accepted and
-                                6000, 6050, 6100 and 6101 while the checker    reads back. Both ``c_acl_checker_window_*``
-                                moves to 6000 to 6100 in one write, back       points are hit.
-                                again, to lo above hi and to the reset value,
-                                then the same in the source pool, and a write
-                                while disabled.
-equal priority   top_acl_corner Two and three overlapping rules with the top   acl_priority is the tied priority and
-                                priority and different results, in the banks   acl_result one of the tied results on every
-                                of two classes and in the ACL overflow store,  result. A lower rule never wins. After the
-                                with a higher and a lower rule beside them.    ACL_MODIFY only the raised rule is returned.
-                                Saturating searches of the overlap, then
-                                ACL_MODIFY raising one of the tied rules.
-many tables      top_acl_corner permit tcp any host A eq 22 and its IPv6 host  Searches of each table hit only that table's
-                                form in every table, the same identities again rule, and each rule is in one of its own
-                                in each table with another priority,           candidate sets. EXISTS keeps the stored
-                                ACL_DELETE in one table, FLUSH_ACL of another  priority and result. The delete and the flush
-                                and FLUSH_VRF of the VRF with the number of a  touch only their own table, and FLUSH_VRF
-                                third.                                         touches none.
-overflow full    top_acl_corner Rules with no class until ACL_OVF_COUNT is     The rule with no class and the rule past the
-                                ACL_OVF_DEPTH, then one more, a rule past the  limit complete FULL and change nothing. The
-                                sharing limit of a class (a fifth rule of one  rule with room completes OK. READ_SLOT of
-                                table and destination /24 in ACL class 0), a   every entry matches the model and searches of
-                                class rule with room, and searches of every    every entry are right. After the delete the
-                                entry. Then ACL_DELETE of one entry and the    insert completes OK. ``c_acl_ovf_full`` is
-                                insert again.                                  hit.
-set written      top_acl_corner Saturating searches of one rule's fixed        Every result is the state before or after the
-                                material while the rule is inserted, modified, write, never a mix of two rules or the
-                                moved by another insert and deleted.           priority of one with the result of another.
-                                                                               ``c_acl_search_meets_write`` is hit.
-move search      top_acl_corner An IPv4 ACL class on four banks (two at the    Every rule involved is found throughout each
-                                reduced size) fixing the table and both whole  insert. The first three new rules complete OK
-                                addresses. The set function is linear, so      in one of their candidate sets with
-                                rules with chosen sets in every bank are       ACL_OVF_COUNT unchanged, and the fourth
-                                solved for over GF(2) with the model's         completes OK in the ACL overflow store. Every
-                                matrices. New rules are built that are placed  moved rule ends in one of its own candidate
-                                at once, need one move and need two moves. In  sets, and the rule of another class stays
-                                the last, two different rules can make the     where it was. ACL_INSERT takes at most 19
-                                second move, so that the limit of 15 examined  maintenance cycles. ``c_acl_moves_0`` to
-                                rules cannot hide the room. A fourth finds     ``c_acl_moves_2``, ``c_acl_search_fails``,
-                                every set within two moves held (16 rules at   ``c_acl_ovf_spill_after_search`` and
-                                full size) and spills. Each is repeated with a ``c_acl_move_skips_foreign_rule`` are hit.
-                                rule of another class, written by WRITE_SLOT,
-                                in one candidate set and the room elsewhere.
-                                Saturating searches of every rule involved.
-memory errors    top_acl_ecc    A single-bit flip in one way of a resident     Single-bit: the right result, acl_error on
-                                rule of each type, in its table field, a       every search that reads the set until the
-                                length, a spec, the priority, the result and a backdoor shows it repaired within 4,096 cycles
-                                prefix, alone and several at once in different of the first search certain to read it, the
-                                banks, under saturating searches. A double-bit error flag 0, and COUNTER CORRECTED and
-                                flip in one way of a hot rule with ACL         ACL_ERR_RESULTS. Double-bit: searches ignore
-                                commands running. A flip in a rule that an     the rule and set acl_error, one FAULT_HEAD
-                                insert then moves.                             entry of kind UNCORR with bank, set and way,
-                                                                               ACL_DELETE of the rule completes NOT_FOUND, no
-                                                                               insert moves it, and the set is not used again
-                                                                               until WRITE_SLOT writes every way empty.
-reset            top_acl_reset  Reset during the move search of an ACL_INSERT, Every ready and valid output is low during
-                                a FLUSH_ACL sweep, the middle of an ACL        reset, and no stale result or completion
-                                packet, a checker write waiting for its        comes. After reset the checkers read
-                                response, and with ACL searches in flight and  0x0000FFFF, the ACL class registers, ACL_OCC
-                                both outputs stalled. An s_axil read of a      and ACL_OVF_COUNT read 0, and the backdoor
-                                checker in the first cycle after reset, and a  finds every ACL set free. The search and the
-                                search with ACL fields and an ACL_INSERT       command are accepted in the first cycle after
-                                offered from that cycle.                       the init sweep, as an ACL miss and DISABLED.
-                                                                               The layout and the rules are then loaded again
-                                                                               and checked.
-malformed        top_acl_corner Every malformed case for each ACL opcode: a    BAD_COMMAND with nothing changed (backdoor,
-                                length above the family's width on either      ACL_OVF_COUNT, model), and the next command
-                                side, table id 2^ACL_ID_BITS and 0xFFFF,       parsed correctly. The odd packets complete as
-                                proto_kind 2 and 3, port kind 3, checker       the rule they store, so the clean form of each
-                                number RANGE_CHECKERS and 0xFFFF, tlast a beat is then EXISTS.
-                                early and missing. Odd but well-formed
-                                packets: values in specs of kind any, bits 39
-                                and 38 set, prefix bits past the length,
-                                FLUSH_ACL with the family bit set.
-slot access      top_acl_corner READ_SLOT of every way of a rule of each type. The ways read equal the testbench's own
-                                WRITE_SLOT of a rule way by way into a free    encoding of the rule. Between the writes,
-                                candidate set, with searches of its table in   searches match the set as its ways stand, and
-                                between, and of a copy into a set that is not  a set of mixed ways matches nothing.
-                                its candidate. READ_SLOT and WRITE_SLOT of ACL ACL_DELETE finds the rule written in its
-                                overflow entries, one written with valid 0,    candidate set but not the misplaced copy.
-                                entry ACL_OVF_DEPTH, bad beats A and F, and    ACL_OCC and ACL_OVF_COUNT follow every write,
-                                bit 62 set without bit 63.                     the bad accesses complete BAD_COMMAND, and a
-                                                                               written entry is matched as ACL_INSERT would
-                                                                               store it.
-flushes          top_acl_corner Rules in tables 0 to 3 and routes in VRFs 0 to FLUSH_VRF leaves every ACL set and ACL
-                                3. FLUSH_VRF of VRF 2 under searches, then     overflow entry as it was (backdoor before and
-                                FLUSH_ACL of table 1, which holds rules of     after). FLUSH_ACL leaves the routes of VRF 1,
-                                both families, under saturating searches of    removes table 1 in both families and completes
-                                the table.                                     within 4,728 (4,099 + n) + 48 cycles. Searches
-                                                                               of the table see all of it or none.
-enable check     top_acl_mgmt   Layouts that each break one ACL condition:     config_error is set and the engine stays
-                                dst_min above dst_max, src_min above src_max,  disabled for each, and a good layout is
-                                dst_max or src_max above the family's width,   enabled after. The refused writes answer
-                                an enabled ACL class with no bank or with      SLVERR. The enable after a change clears the
-                                five, an IPv6 class admitting no shape, a bank ACL banks and the ACL overflow store and
-                                owned by class 12 to 15, a bank of a disabled  zeroes ACL_OCC and ACL_OVF_COUNT, after an
-                                ACL class. ACL_CFG, ACL_LEN and BANK_OWNER     ACL or a route class write alike. Checkers are
-                                written while enabled or busy, and a layout    written enabled and disabled, unmapped
-                                change with rules resident.                    checkers answer DECERR, and PARAM2 and VERSION
-                                                                               read as specified.
-density_warn     top_acl_mgmt   ACL classes owning one, two, three and four    STATUS[19:16] is set for each enabled ACL
-                                banks (one and two at the reduced size), then  class below four banks and clear at four, with
-                                the example layout.                            the timing of the route classes' bits. The
-                                                                               example layout sets the bits of classes 1 and
-                                                                               3.
-================ ============== ============================================== ==============================================
+These directed cases of the plan are not in any test yet. The first group
+waits for the move search or FLUSH_ACL. The second needs nothing new in the
+RTL.
+
+====================== ======================================== ================
+Case                   Stimulus and check                       Waits for
+====================== ======================================== ================
+move search            an IPv4 ACL class on four banks (two at  move search
+                       the reduced size) fixing the table and
+                       both whole addresses, with rules solved
+                       over GF(2) that are placed at once, need
+                       one move and need two moves, one that
+                       finds every set within two moves held
+                       and spills, and each repeated with a
+                       rule of another class in a candidate
+                       set. Every rule is found throughout, and
+                       ACL_INSERT takes at most 19 maintenance
+                       cycles
+moved flip             a flip in a rule that an insert then     move search
+                       moves
+flushes                FLUSH_ACL of one table in both families  FLUSH_ACL
+                       under saturating searches, within 4,728
+                       (4,099 + n) + 48 cycles, searches seeing
+                       the whole table or none of it, and
+                       FLUSH_VRF under searches leaving every
+                       ACL set and ACL overflow entry as it was
+reset in a command     reset during a move search and during a  move search,
+                       FLUSH_ACL sweep                          FLUSH_ACL
+enable check           each ACL condition of the enable check   nothing
+                       alone at the top level, class registers
+                       written while enabled or busy (SLVERR),
+                       DECERR on unmapped checkers, a class on
+                       five banks, and STATUS[19:16] for
+                       classes of one to four banks
+layout change          a CLASS_CFG, ACL_CFG or BANK_OWNER write nothing
+                       with rules in the banks and the ACL
+                       overflow store, then the enable, after
+                       which every ACL set and entry is empty
+                       and ACL_OCC and ACL_OVF_COUNT read 0
+                       (R25)
+no FULL                no ACL_INSERT of the common shapes       nothing
+                       completes FULL in the example layout
+                       (DR11)
+command bounds         ACL commands sent one at a time, each    nothing
+                       within its time bound and at most 19
+                       maintenance cycles per ACL_INSERT by
+                       COUNTER MAINT_CMD
+slot access            READ_SLOT of every way of a rule of each nothing
+                       type, WRITE_SLOT of a copy into a set
+                       that is not a candidate, and READ_SLOT
+                       and WRITE_SLOT of ACL overflow entries
+                       with their bad accesses, at the top
+                       level
+checker rewrite        a checker named by a rule in the ACL     nothing
+                       overflow store while it moves, and a
+                       checker write while disabled
+tie modify             ties in the ACL overflow store, then     nothing
+                       ACL_MODIFY raising one of the tied rules
+occupancy              ACL_OCC of every class against a         nothing
+                       backdoor count of its valid slots, and
+                       ACL_OVF_COUNT against a backdoor count
+                       of the store's entries
+====================== ======================================== ================
 
 Cost in CI
 ~~~~~~~~~~
 
 In the ``.ci/run`` of the release tree before the ACL model was added, the
 test step took 35.6 CPU minutes for its 52 runs, and the whole run 48.4 CPU
-minutes and 8.7 minutes of wall time. For the runs nearest to the new ones the runner printed top_lookup
-273 s, top_lookup_reduced 211 s, top_churn_reduced 190 s, top_corner 141 s,
-top_reset 91 s, top_ecc 36 s, top_mgmt 36 s and model 18 s. These are wall
-times from the start of the run's build, or of its wait for the shared build,
-to the end of the run, so they overstate the runs alone. Each estimate below
-scales the nearest present run by its work and adds 30% for the ACL model and
-the larger design.
-
-======================== ================================================ =======
-Runs                     Scaled from                                      CPU min
-======================== ================================================ =======
-top_acl                  top_lookup (2,400 routes, 300 updates and 7,000  4.0
-                         more cycles, 56,991 results): about 1,000
-                         commands to load, the same saturated phase and
-                         tail, and 100 single commands
-top_acl_reduced          top_lookup_reduced (3,000 updates): 1,500        2.5
-                         operations
-top_acl_corner, _reduced top_corner and top_corner_reduced, with the move 3.5
-                         search cases and 256 tables added
-top_acl_range, _reduced  top_lookup's cost per result, for 10,000         1.2
-                         saturating searches
-top_acl_ecc, _reduced    top_ecc and top_ecc_reduced                      1.0
-top_acl_reset, _reduced  top_reset and top_reset_reduced                  2.0
-top_acl_mgmt, _reduced   top_mgmt and top_mgmt_reduced                    1.0
-acl_model, _reduced      model, twice                                     0.6
-total                                                                     15.8
-======================== ================================================ =======
-
-With the CI runs of the later figures (about 1.7 CPU minutes, below), the ACL
-proofs (about 3, against 4.4 for the present ten), the CI rows of the ACL
-mutants (about 1.5) and 15% more for the larger design in every present build
-and run (about 7.3), CI comes to about 78 CPU minutes, within our limit of
-100. The test step keeps about 6.6 cores busy (35.6 CPU minutes in 5.4
-minutes), so the additions cost about 4.5 minutes of wall time, and CI would
-take about 13 minutes on the 8-core machine, within half an hour. Held to two
-cores it would take about 43 minutes, by the ratio of the earlier run that
-took 31.1 minutes for 56.0 CPU minutes there. Each new run is sized to stay
-below the runner's run limit of 300 s, top_acl being the longest at about
-240 s. If a first measured run exceeds its estimate by half, ``top_acl`` loses
-part of its saturated phase first, and ``make regress`` keeps the full length.
+minutes and 8.7 minutes of wall time. For the runs nearest to the ACL tests
+the runner printed top_lookup 273 s, top_lookup_reduced 211 s,
+top_churn_reduced 190 s, top_corner 141 s, top_reset 91 s, top_ecc 36 s,
+top_mgmt 36 s and model 18 s. These are wall times from the start of the
+run's build, or of its wait for the shared build, to the end of the run, so
+they overstate the runs alone. The ACL runs of ``make test`` have not been
+timed on their own yet. Each must stay below the runner's run limit of 300 s,
+and a run that comes near it is shortened in its saturated phase first.
 
 Later figures
 ~~~~~~~~~~~~~
 
 The next part of the feature measures the figures of the requirements on the
 ACL side, in tests that follow ``top_churn``, ``top_fill`` and ``top_flood``.
+They need the move search and are not built yet.
 
 =============== ==============================================================
 Test            Plan
@@ -1411,93 +1464,99 @@ ACL figures
 ==================================== =============== ====================== ==============================================
 Figure                               Source          Limit                  Measured by (test, make target)
 ==================================== =============== ====================== ==============================================
-latency of both results              use case 1      12 cycles              every ACL test (``make test``)
-accepts per 16 cycles, ACL updates   use case 1      at least 15            top_acl (``make test``), top_acl_churn_long
-                                                                            (``make churn``)
-ACL results against the model        use case 1      every result           every ACL test
-maintenance cycles per ACL_INSERT    Bounds          at most 19             top_acl, top_acl_corner (``make test``)
-ACL command time                     Bounds          stated bound           top_acl (``make test``), top_acl_flood
-                                                                            (``make regress``)
-FLUSH_ACL time                       Bounds          4,728 (4,099 + n) + 48 top_acl_corner (``make test``)
+latency of both results              use case 1      12 cycles              every top-level test (``make test``)
+accepts per 16 cycles, ACL updates   use case 1      at least 15            top_acl (``make test``); top_acl_churn_long
+                                                                            (``make churn``) is not built
+ACL results against the model        use case 1      every result           every top-level test
+maintenance cycles per ACL_INSERT    Bounds          at most 19             the engine checker in every top-level test,
+                                                                            acl_ins (``make test``)
+ACL command time                     Bounds          stated bound           not measured yet
+FLUSH_ACL time                       Bounds          4,728 (4,099 + n) + 48 not built
                                                      cycles
-FULL in the example layout           DR11            none                   top_acl (``make test``)
-range seen after a checker write     Range checkers  old up to B - 4, new   top_acl_range (``make test``)
+FULL in the example layout           DR11            none                   not checked yet
+range seen after a checker write     Range checkers  old up to B - 4, new   top_acl_checker, top_acl_path (``make test``)
                                                      from B
-ACL repair time                      use case 4      4,096 cycles           top_acl_ecc (``make test``), top_acl_flood
-                                                                            (``make regress``)
-maintenance cycles per ACL op        use case 2      at most 20             top_acl_churn_long (``make churn``),
-                                                                            top_acl_churn (``make regress``)
-cycles per ACL op                    use case 2      at most 320            top_acl_churn_long (``make churn``),
-                                                                            top_acl_churn (``make regress``)
-first FULL, ACL dense fill           use case 3      at least 85%           top_acl_fill_v4_exact, top_acl_fill_v6_exact
-                                                                            (``make fill``)
-ACL_OCC and ACL_OVF_COUNT            use case 5      equal to the backdoor  top_acl, top_acl_mgmt (``make test``)
+ACL repair time                      use case 4      4,096 cycles           top_acl_flip, top_acl_path (``make test``);
+                                                                            top_acl_flood is not built
+maintenance cycles per ACL op        use case 2      at most 20             top_acl_churn, not built
+cycles per ACL op                    use case 2      at most 320            top_acl_churn, not built
+first FULL, ACL dense fill           use case 3      at least 85%           top_acl_fill_v4_exact, top_acl_fill_v6_exact,
+                                                                            not built
+ACL_OCC and ACL_OVF_COUNT            use case 5      equal to the backdoor  within the model's bounds in top_acl,
+                                                                            top_acl_directed, top_acl_ovf and top_acl_flip,
+                                                                            exact in top_acl_path (``make test``); the
+                                                                            backdoor count is not written
 ==================================== =============== ====================== ==============================================
 
 ACL cover points
 ~~~~~~~~~~~~~~~~
 
-The ACL points join the checkers of ``dv/checkers/wtn_cover_chk.sv``, each
-written out on its own line as now. The last column names the test planned to
-hit each.
+The ACL points will join the checkers of ``dv/checkers/wtn_cover_chk.sv``,
+each written out on its own line as now. None of them is written yet. The
+last column names the present test that should hit each point, or the planned
+case (above) that will.
 
 ====================================== ============= ============================================ ==================================
 Point                                  Checker       Counted when                                 Hit by
 ====================================== ============= ============================================ ==================================
-``c_acl_<op>_<status>`` (16)           top           every ACL opcode completes with every status top_acl_corner, top_acl_mgmt
-                                                     that its table allows                        (DISABLED)
-``c_*_slot_acl_*`` (6)                 top           READ_SLOT and WRITE_SLOT of an ACL bank slot top_acl_corner
-                                                     and of an ACL overflow entry complete OK,
-                                                     and of an overflow entry BAD_COMMAND
-``c_acl_<family>_from_<source>`` (6)   top           a result per family from a bank rule, an ACL top_acl
+``c_acl_<op>_<status>`` (16)           top           every ACL opcode completes with every status top_acl_directed, top_acl_ovf
+                                                     that its table allows                        (FULL), top_acl_reset (DISABLED of
+                                                                                                  ACL_INSERT); the rest with the
+                                                                                                  enable check and FLUSH_ACL
+``c_*_slot_acl_*`` (6)                 top           READ_SLOT and WRITE_SLOT of an ACL bank slot top_acl_path, top_acl_flip
+                                                     and of an ACL overflow entry complete OK,    (WRITE_SLOT of a set); the rest
+                                                     and of an overflow entry BAD_COMMAND         with slot access
+``c_acl_<family>_from_<source>`` (6)   top           a result per family from a bank rule, an ACL top_acl, top_acl_path
                                                      overflow rule or a miss
-``c_acl_type_1`` to ``_4`` (4)         top           a hit on a rule of each stored type          top_acl (types 1 to 3),
-                                                                                                  top_acl_corner (type 4)
-``c_acl_tie_banks``, ``_ovf`` (2)      top           a tie at the top priority within the banks,  top_acl_corner
-                                                     and between a bank and the ACL overflow
+``c_acl_type_1`` to ``_4`` (4)         top           a hit on a rule of each stored type          top_acl, top_acl_path (types 1 to
+                                                                                                  3); type 4 in no test yet
+``c_acl_tie_banks``, ``_ovf`` (2)      top           a tie at the top priority within the banks,  top_acl_path (both),
+                                                     and between a bank and the ACL overflow      top_acl_directed (banks)
                                                      store
-``c_acl_*_over_*`` (2)                 top           a bank rule wins over an ACL overflow rule   top_acl
+``c_acl_*_over_*`` (2)                 top           a bank rule wins over an ACL overflow rule   top_acl, top_acl_path
                                                      (``c_acl_bank_over_ovf``), and the reverse
                                                      (``c_acl_ovf_over_bank``)
-``c_acl_l4_invalid``                   top           a search with l4_valid 0 reads a rule that   top_acl_corner
+``c_acl_l4_invalid``                   top           a search with l4_valid 0 reads a rule that   top_acl_directed
                                                      matches it on everything but a port spec
-``c_acl_sport_range``, ``_dport`` (2)  top           a range spec matches through its checker,    top_acl
+``c_acl_sport_range``, ``_dport`` (2)  top           a range spec matches through its checker,    top_acl, top_acl_checker
                                                      per pool
-``c_acl_checker_window_*`` (2)         top           a search is accepted in B - 3 to B - 1 of a  top_acl_range
+``c_acl_checker_window_*`` (2)         top           a search is accepted in B - 3 to B - 1 of a  top_acl_checker, top_acl_path
                                                      checker write, per pool
-``c_acl_search_meets_write``           top           a search reads an ACL set in the cycle it is top_acl_corner
+``c_acl_search_meets_write``           top           a search reads an ACL set in the cycle it is top_acl_directed
                                                      written
-``c_acl_search_in_flush``              del           a search of a table is accepted while        top_acl_corner
+``c_acl_search_in_flush``              del           a search of a table is accepted while        flushes
                                                      FLUSH_ACL of it runs
-``c_search_acl_*`` (2)                 top           a search finds a single-bit or a double-bit  top_acl_ecc
+``c_search_acl_*`` (2)                 top           a search finds a single-bit or a double-bit  top_acl_flip, top_acl_path
                                                      error in an ACL bank
-``c_acl_ovf_full``                     top           the ACL overflow store is full               top_acl_corner
-``c_write_*`` of ACL registers (20)    top           a write to ACL_CFG, ACL_LEN and ACL_OCC of   top_acl_mgmt
+``c_acl_ovf_full``                     top           the ACL overflow store is full               top_acl_ovf
+``c_write_*`` of ACL registers (20)    top           a write to ACL_CFG, ACL_LEN and ACL_OCC of   enable check
                                                      every ACL class, the first and last checker
                                                      of each pool, ACL_OVF_COUNT, PARAM2, COUNTER
                                                      16 and 17
-``c_check_acl_*`` (8)                  top           each ACL condition of the enable check fails top_acl_mgmt
+``c_check_acl_*`` (8)                  top           each ACL condition of the enable check fails enable check
                                                      it alone
-``c_acl_density_warn_0`` to ``_3`` (4) top           an ACL class's density_warn bit is set       top_acl_mgmt, top_acl (classes 1
-                                                                                                  and 3)
-``c_acl_moves_0`` to ``_2`` (3)        ins           an ACL_INSERT finds room with no move, one   top_acl_corner (all),
-                                                     move and two moves                           top_acl_reduced
-``c_acl_search_fails``                 ins           a move search finds no room                  top_acl_corner, top_acl_reduced
-``c_acl_ovf_spill*`` (2)               ins           a rule with no class spills                  top_acl, top_acl_reduced
-                                                     (``c_acl_ovf_spill``), and a rule after a
-                                                     failed move search
+``c_acl_density_warn_0`` to ``_3`` (4) top           an ACL class's density_warn bit is set       every top_acl run (classes 1 and
+                                                                                                  3, class 0 at the reduced size);
+                                                                                                  the rest with the enable check
+``c_acl_moves_0`` to ``_2`` (3)        ins           an ACL_INSERT finds room with no move, one   every ACL test (no move); one and
+                                                     move and two moves                           two moves with the move search
+``c_acl_search_fails``                 ins           a move search finds no room                  move search
+``c_acl_ovf_spill*`` (2)               ins           a rule with no class spills                  top_acl, top_acl_ovf (spill); the
+                                                     (``c_acl_ovf_spill``), and a rule after a    spill after a failed search with
+                                                     failed move search                           the move search
                                                      (``c_acl_ovf_spill_after_search``)
-``c_acl_move_corrected``               ins           an insert moves a rule with a corrected way  top_acl_ecc
-``c_acl_move_skips_uncorrectable``     ins           a move search passes over a rule with an     top_acl_ecc
+``c_acl_move_corrected``               ins           an insert moves a rule with a corrected way  moved flip
+``c_acl_move_skips_uncorrectable``     ins           a move search passes over a rule with an     move search
                                                      uncorrectable way
-``c_acl_move_skips_foreign_rule``      ins           a move search passes over a rule whose own   top_acl_corner
+``c_acl_move_skips_foreign_rule``      ins           a move search passes over a rule whose own   move search
                                                      fields give another class
-``c_acl_flush_multi``                  del           FLUSH_ACL meets a set with two or more ACL   top_acl_corner
+``c_acl_flush_multi``                  del           FLUSH_ACL meets a set with two or more ACL   flushes
                                                      banks holding the table
-``c_flush_vrf_skips_acl``              del           FLUSH_VRF sweeps while ACL banks hold rules  top_acl_corner
-``c_reset_acl_*``                      ins, del, cmd reset in every step that the ACL commands    top_acl_reset
-                                                     add to ``wtn_ins``, ``wtn_del`` and
-                                                     ``wtn_cmd``, named after the RTL's steps
+``c_flush_vrf_skips_acl``              del           FLUSH_VRF sweeps while ACL banks hold rules  flushes (acl_del at the unit
+                                                                                                  level)
+``c_reset_acl_*``                      ins, del, cmd reset in every step that the ACL commands    top_acl_reset; the steps of the
+                                                     add to ``wtn_ins``, ``wtn_del`` and          move search and FLUSH_ACL with
+                                                     ``wtn_cmd``, named after the RTL's steps     those parts
 ====================================== ============= ============================================ ==================================
 
 ACL proofs
@@ -1506,7 +1565,8 @@ ACL proofs
 The ACL proofs run at the reduced size of Proofs, with ACL_ID_BITS 2,
 RANGE_CHECKERS 2 and ACL_OVF_DEPTH 4, and each property is also written as
 concurrent SVA in a bound checker that runs in every test that binds its unit.
-Their depths go into the table of Proofs once they have run. slot_occ extends
+None of them is written yet, and their depths go into the table of Proofs
+once they have run. slot_occ extends
 to ACL_OCC and the valid slots of the ACL banks.
 
 ================= ================================== ========================= ========================================
@@ -1561,7 +1621,9 @@ the present table. The table already holds its two waivers (m09 and m18), so
 an ACL row that survives needs a new test case or an equivalence proof by eqy.
 CI takes the cheapest caught row of every ACL unit of more than 100 lines, and
 ``make mutants MUTANT_IDS=all`` runs them all. Rows of the present table whose
-lines the ACL change moves follow their lines as before.
+lines the ACL change moves follow their lines as before. This draw has not been
+made yet. The 20 rows of the ACL leaf units (m67 to m86, under Mutants) came
+from a draw of their own.
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
@@ -1569,18 +1631,24 @@ Design review cases
 ===== ========================================================================
 Case  Covered by
 ===== ========================================================================
-DR10  ``top_acl_fill_v4_exact`` and ``top_acl_fill_v6_exact`` (``make fill``):
-      four-bank ACL classes, filled from an empty ACL overflow store, reach
-      their first FULL at 85% or more, after the store is full. ``top_acl_fill_warn_exact``: a class on two banks
-      shows its STATUS[19:16] bit and its first FULL is printed.
-      ``top_acl_mgmt``: the bit for classes of one to four banks. CI runs
-      ``top_acl_mgmt``, ``top_acl_mgmt_reduced`` and ``top_acl_fill_reduced``
-DR11  ``top_acl``: each common shape in 32 tables in the example layout, with
-      no FULL, ACL_OVF_COUNT within the model's bounds and only the rules with
-      no class in the ACL overflow store. ``top_acl_corner``: the sharing
-      limit of a class passed by one rule, which goes to the ACL overflow
-      store
-DR12  ``top_acl_range`` and ``top_acl_range_reduced``: the checker rewrite of
-      DR12 under saturating searches, every result within the old or the new
-      range and never a mix
+DR10  ``csr``: ACL classes of one to three banks set their STATUS[19:16] bit
+      and a class of four clears it. Every ``top_acl`` run checks the bits of
+      its layout against the model after the enable, those of ACL classes 1
+      and 3 in the example layout. The dense fill of a four-bank class, which
+      must reach 85% from an empty ACL overflow store, and the fill of a
+      two-bank class that shows its bit come with the move search and are not
+      built yet
+DR11  ``top_acl`` and ``top_acl_reduced``: the common shapes in 48 and 4
+      tables, every completion within the model's bounds (OK is required while
+      the ACL overflow store certainly has room), and ACL_OCC and
+      ACL_OVF_COUNT within the model's bounds. ``acl_hash`` checks every
+      bank's set over the whole fixed material against the independent
+      vectors, and ``acl_key`` and ``acl_class`` check the material and the
+      class choice against the model. The check that no insert completes FULL
+      in the example layout is not written yet
+DR12  ``top_acl_checker`` and ``top_acl_checker_reduced``: the checker rewrite
+      of DR12 under saturating searches, every result within the old or the
+      new range and never a mix. ``top_acl_path`` repeats it on rules written
+      by WRITE_SLOT, and ``csr`` checks that range_cfg changes whole in cycle
+      B
 ===== ========================================================================
