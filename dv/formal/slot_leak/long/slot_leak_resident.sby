@@ -17,7 +17,7 @@ depth 26
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -I . slot_leak_harness.sv wtn_fifo.v wtn_len_pick.v wtn_ovf_level.v wtn_ram_sp.v slot_leak_secded_enc.v slot_leak_secded_dec.v wtn_arb.v wtn_bank.v wtn_cmd.v wtn_cmp_entry.v wtn_cmp_bank.v wtn_popcount.v wtn_acl_match.v wtn_acl_unpack.v wtn_cmp_acl.v wtn_cmp.v wtn_csr_check.v wtn_csr.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v wtn_acl_class.v wtn_del.v wtn_ecc_fault.v wtn_ecc_queue.v wtn_ecc_stuck.v wtn_ecc.v wtn_first_set.v wtn_acl_pack.v wtn_ins.v wtn_skew.v wtn_acl_mask.v wtn_acl_range.v wtn_acl_hash.v wtn_key.v wtn_ovf_entry.v wtn_ovf.v wtn_sched.v wtn_slot_pipe.v wtn_top.v -G RESIDENT=1 --top slot_leak_harness
+read_slang -D SYNTHESIS -I . slot_leak_harness.sv wtn_fifo.v wtn_len_pick.v wtn_ovf_level.v wtn_ram_sp.v slot_leak_secded_enc.v slot_leak_secded_dec.v wtn_arb.v wtn_bank.v wtn_cmd.v wtn_cmp_entry.v wtn_cmp_bank.v wtn_popcount.v wtn_acl_match.v wtn_acl_unpack.v wtn_cmp_acl.v wtn_cmp.v wtn_csr_check.v wtn_csr.v wtn_ins_class.v wtn_ins_pick.v wtn_ins_walk.v wtn_eng_seq.v wtn_acl_class.v wtn_del.v wtn_ecc_fault.v wtn_ecc_queue.v wtn_ecc_stuck.v wtn_ecc.v wtn_first_set.v wtn_acl_pack.v wtn_ins.v wtn_skew.v wtn_acl_mask.v wtn_acl_range.v wtn_acl_hash.v wtn_key.v wtn_ovf_entry.v wtn_ovf.v wtn_prio_pick.v wtn_prio_level.v wtn_prefix_care.v wtn_acl_ovf_entry.v wtn_acl_ovf.v wtn_sched.v wtn_slot_pipe.v wtn_top.v -G RESIDENT=1 --top slot_leak_harness
 prep -top slot_leak_harness
 cutpoint w:u_top.class_cfg w:u_top.bank_owner w:u_top.enabled w:u_top.clear_req w:u_top.scrub_rate w:u_top.fault_pop w:u_top.csr_mq_valid w:u_top.csr_mq_last w:u_top.csr_mq_data w:u_top.init_done w:u_top.sweeping w:u_top.ecc_mq_valid w:u_top.ecc_mq_last w:u_top.ecc_mq_data
 opt_clean
@@ -67,6 +67,11 @@ rtl/wtn_acl_hash.v
 rtl/wtn_key.v
 rtl/wtn_ovf_entry.v
 rtl/wtn_ovf.v
+rtl/wtn_prio_pick.v
+rtl/wtn_prio_level.v
+rtl/wtn_prefix_care.v
+rtl/wtn_acl_ovf_entry.v
+rtl/wtn_acl_ovf.v
 rtl/wtn_sched.v
 rtl/wtn_slot_pipe.v
 rtl/wtn_top.v
