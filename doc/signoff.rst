@@ -56,27 +56,43 @@ Where the cells go
 ------------------
 
 A generic Yosys count of each unit at the pnr size (``make synth-units-pnr``)
-shows that most of the logic does not shrink with the table. Only the bank,
-compare and key units scale with NUM_BANKS, and only the overflow store with
-OVF_DEPTH. The counts are of the present RTL.
+shows that most of the logic does not shrink with the table. The bank, compare
+and key units grow most with NUM_BANKS, and only the two overflow stores with
+their depths. The counts are of the RTL with the ACL search path. The ACL
+parameters keep their full defaults there, apart from ACL_OVF_DEPTH, which is
+4 at the pnr size.
 
 ============== ======= ====== ==========================================
 Unit           Cells   Flops  Grows with
 ============== ======= ====== ==========================================
-wtn_ovf        22,103  3,464  OVF_DEPTH (about 1,380 cells an entry)
-wtn_ins        20,734  4,248  nothing at these sizes (walk stack of rows)
-wtn_cmp        13,100  2,188  NUM_BANKS x WAYS
-wtn_ecc        11,755  1,378  NUM_BANKS x REPAIR_DEPTH, stuck lists per
+wtn_ins        22,822  4,461  nothing at these sizes (walk stack of rows)
+wtn_ovf        22,088  3,464  OVF_DEPTH (about 1,380 cells an entry)
+wtn_key        19,321  1,217  NUM_BANKS (ACL material and set matrix per
+                              bank), four class lanes, RANGE_CHECKERS
+wtn_cmp        18,077  2,624  NUM_BANKS x WAYS, one ACL rule compare per
+                              bank
+wtn_csr        12,880  2,161  NUM_BANKS, classes, counters, range
+                              checkers
+wtn_ecc        11,659  1,405  NUM_BANKS x REPAIR_DEPTH, stuck lists per
                               repair queue
-wtn_key        10,136  1,091  NUM_BANKS, four class lanes
-wtn_del         9,595  1,509  nothing at these sizes
-wtn_csr         7,666    919  NUM_BANKS, classes, counters
-wtn_slot_pipe   4,372  2,816  NUM_BANKS
-wtn_arb         4,294  1,264  NUM_BANKS x WAYS
-wtn_cmd         2,469    753  nothing
+wtn_acl_ovf    11,175  2,701  ACL_OVF_DEPTH (about 2,600 cells and 375
+                              flops an entry)
+wtn_del        10,704  2,085  nothing at these sizes
+wtn_arb         6,570  2,063  NUM_BANKS x WAYS
+wtn_slot_pipe   5,943  4,165  NUM_BANKS
+wtn_cmd         4,710  1,174  nothing
 wtn_bank        1,183    310  one of NUM_BANKS
 wtn_sched         133     18  nothing
 ============== ======= ====== ==========================================
+
+The four units without ACL logic (wtn_sched, wtn_bank, wtn_ovf and wtn_ecc)
+have the flop counts of the RTL before the ACL search path, and wtn_sched and
+wtn_bank its cell counts too. wtn_ovf lost 15 cells and wtn_ecc gained 76
+because the maintenance operation code grew from 4 to 5 bits for the ACL
+operations. Each of their operation decodes compares one more bit, which keeps
+an ACL operation such as ACL_OVF_FLUSH (20) from being taken for the route
+operation with the same low four bits (OVF_WRITE, 4). The ACL fields that
+wtn_ecc drives on the maintenance request bus are constant and cost nothing.
 
 Constraints
 -----------

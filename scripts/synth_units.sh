@@ -5,8 +5,8 @@ set -u -o pipefail
 
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
-  units=(wtn_sched wtn_slot_pipe wtn_key wtn_bank wtn_cmp wtn_ovf wtn_arb
-    wtn_csr wtn_cmd wtn_ins wtn_del wtn_ecc)
+  units=(wtn_sched wtn_slot_pipe wtn_key wtn_bank wtn_cmp wtn_ovf wtn_acl_ovf
+    wtn_arb wtn_csr wtn_cmd wtn_ins wtn_del wtn_ecc)
 fi
 
 params=${UNIT_PARAMS:-}
