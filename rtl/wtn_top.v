@@ -699,6 +699,15 @@ module wtn_top #(
   // cannot pick up an error flag there
   wire s3_table_valid = s3_valid && (s3_enabled || !s3_search);
 
+  // ACL configuration limits
+  generate
+    if (ACL_ID_BITS > 8 || RANGE_CHECKERS > 32 || RANGE_CHECKERS < 1 || ACL_OVF_DEPTH < 1)
+    begin : g_bad_acl_config
+      // The rule layout holds an 8-bit table and the checker fields 5 bits
+      wtn_top_unsupported_acl_configuration u_stop ();
+    end
+  endgenerate
+
   generate
     if (VRF_BITS > SET_BITS) begin : g_vrf_wide
       assign s3_table_vrf = s3_by_set ? {{(VRF_BITS - SET_BITS) {1'b0}}, s3_first_set} : s3_vrf;
