@@ -56,7 +56,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+# The units that carry the ACL key and the register fields beside the route
+# fields have more ports than a 40% core has pin positions on its edge, so
+# they get a larger core
+PIN_BOUND_UNITS         = wtn_slot_pipe wtn_csr wtn_del
+export CORE_UTILIZATION = $(if $(filter $(PIN_BOUND_UNITS),$(WTN_UNIT)),24,40)
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 
