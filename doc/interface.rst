@@ -928,8 +928,12 @@ repair and DEF_CMD on one entry    never interleaved; repair reads and writes ba
 ACL classification
 ------------------
 
-This section specifies ACL classification for version 1.1, which the RTL of
-version 1.0 does not have yet.
+This section specifies ACL classification for version 1.1. The present RTL
+has all of it except two parts, and VERSION reads 0x00010000 until both are
+in. ACL_INSERT has no displacement walk yet, so a rule that finds no free set
+in its class goes to the ACL overflow store at once, and every well-formed
+FLUSH_ACL completes BAD_COMMAND, also while the engine is disabled. Both are
+listed in the known issues.
 
 An ACL rule matches packets on family, ACL table, destination prefix, source
 prefix, protocol and the two L4 ports, and carries a priority and a result.
@@ -947,8 +951,10 @@ result covers route banks, the overflow store and the default table only; the
 opcode table gains opcodes 7 to 10 below, and the location beat's bit 62
 selects the ACL overflow store when bit 63 is set; FLUSH_VRF reads and clears
 only the banks of route classes; BANK_OWNER.class is four bits wide; VERSION
-reads 0x00010001; and the first enable after a write of any class register
-also empties the ACL overflow store. Where this section and an earlier one
+reads 0x00010001; WRITE_SLOT of an ACL overflow entry takes 9 beats and
+READ_SLOT of one completes with 8; STATUS gains acl_density_warn and COUNTER
+gains rows 16 and 17; and the first enable after a write of any class
+register also empties the ACL overflow store. Where this section and an earlier one
 differ, this section holds for version 1.1.
 
 ACL parameters
@@ -1411,8 +1417,9 @@ the init sweep leaves every set of every bank free.
 ACL registers
 ~~~~~~~~~~~~~
 
-The ACL registers sit in offsets that version 1.0 leaves unmapped, and three
-version 1.0 registers gain fields.
+The ACL registers sit in offsets that version 1.0 leaves unmapped. STATUS
+gains a field, COUNTER gains two rows and VERSION reads 1.1 once the feature
+is complete.
 
 =========== ================ ====== ============ ====================================
 Offset      Name             Access Reset        Contents
@@ -1455,7 +1462,8 @@ n   Counter          Counts
 17  ACL_ERR_RESULTS  results with acl_error set
 === ================ ====================================================
 
-ERR_RESULTS counts results with error set, which covers route banks only. The
+ERR_RESULTS counts results with error set, which covers route banks, the
+overflow store and the default table, never ACL banks. The
 other counters count ACL traffic as route traffic: CMD_* the completions
 of ACL commands by status, MAINT_CMD their maintenance cycles, and CORRECTED,
 UNCORRECTABLE, DROPPED, REPAIRS and STUCK the slots of ACL banks.
@@ -1627,9 +1635,10 @@ full    the defaults                                    make lint, make elab,
                                                         make test, make synth
 reduced NUM_BANKS=2 SET_BITS=3 WAYS=2 V4_BITS=8         make lint, make elab,
         V6_BITS=8 VRF_BITS=2 NH_BITS=4 OVF_DEPTH=4      make test, make formal
-        REPAIR_DEPTH=2
-pnr     NUM_BANKS=2 SET_BITS=9 VRF_BITS=9 OVF_DEPTH=16, make synth-pnr,
-        the rest at full size                           make pnr (unit by unit),
+        REPAIR_DEPTH=2 ACL_ID_BITS=2 RANGE_CHECKERS=2
+        ACL_OVF_DEPTH=4
+pnr     NUM_BANKS=2 SET_BITS=9 VRF_BITS=9 OVF_DEPTH=16  make synth-pnr,
+        ACL_OVF_DEPTH=4, the rest at full size          make pnr (unit by unit),
                                                         make gatesim
 ======= =============================================== ===========================
 
