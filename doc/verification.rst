@@ -826,9 +826,9 @@ are listed but not required.
   because Verilator writes no data after ``$fatal``.
 
 Every exclusion is one line of ``dv/coverage/exclusions.txt`` with the file,
-the line or range of lines, and the reason. The nine exclusions are of two
-kinds. The constant functions of the SECDED coder and the skew matrices
-compute localparams, so Verilator runs them while elaborating and their
+the line or range of lines, and the reason. The eleven exclusions are of two
+kinds. The constant functions of the SECDED coder, the skew matrices and the
+ACL set function compute localparams, so Verilator runs them while elaborating and their
 counters never move at run time. The default arms of the state cases of ``wtn_cmd``,
 ``wtn_ecc`` and ``wtn_eng_seq`` are reached only from codes 6 and 7 of their
 3-bit state registers, which no transition assigns and reset clears.
