@@ -28,7 +28,8 @@ module top_acl;
   localparam int V6_ROUTES = 60;
 `endif
 
-  bit active = $test$plusargs("top_acl");
+  // Plusargs match by prefix, so +top_acl_path would start this test too
+  bit active = $test$plusargs("top_acl") && !$test$plusargs("top_acl_path");
   int tie_priority = 1000;
 
   function automatic string case_name();
