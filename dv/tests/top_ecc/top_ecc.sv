@@ -323,6 +323,10 @@ module top_ecc;
       tb_top_tests.h.bd_read_row(places[0].bank, places[0].set, row);
       data = '{row[places[0].way*SLOT_BITS+:64], 0, 0};
       flip_route(key, 2);
+      // The engine reads the poisoned copy as absent, so an insert of the
+      // same route may place it again or find no room. The model allows that
+      // for a row with an unreadable slot until WRITE_SLOT mends it.
+      tb_top_tests.h.model.stuck_level[places[0].bank * SETS + places[0].set] = 2;
       for (int i = 0; i < 50; i++) begin
         tb_top_tests.h.insert(0, 1, LEAF, random_addr(0), $urandom);
         repeat (4) tb_top_tests.h.search_now(0, key_vrf(key), addr_in(key_addr(key), LEAF, 0));
@@ -340,6 +344,7 @@ module top_ecc;
                       tb_top_tests.h.next_tag()));
       wait_rewrite(0);
       tb_top_tests.h.wait_cmds();
+      tb_top_tests.h.model.stuck_level.delete(places[0].bank * SETS + places[0].set);
       repeat (100) @(posedge tb_top_tests.h.clk);
       clear_faults();
       tb_top_tests.h.ecc_mode = 0;
