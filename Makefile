@@ -33,9 +33,15 @@ include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
 #   stay, on the same build, for every walk depth of every entry kind;
 # - the full-size engines, compare and overflow unit runs, and the reduced
 #   command, register and ACL unit runs, whose units CI runs at the other size;
-# - the random full-size top-level tests on seeds 2 and 3 (SEED_TESTS), which
-#   CI runs on seed 1.
-REGRESS_ONLY := top_smoke top_churn top_flood top_flood_defaults top_flood_scrub \
+# - the random full-size top-level tests on seeds 2 and 3 (SEED_TESTS);
+# - every top-level test on the full-size build of dv/tests/top_tests
+#   (FULL_TOP_TESTS), because that build for coverage costs about 45 CPU
+#   minutes, and each runs in CI on the reduced build; the full-size walks
+#   keep a build of their own in CI for the cover points of long walks;
+# - the full-size ACL insert and delete benches, beside their reduced runs.
+FULL_TOP_TESTS = $(foreach test,$(TESTS),$(if $(filter top_tests,$($(test)_BUILD)),$(test)))
+REGRESS_ONLY := $(FULL_TOP_TESTS) acl_ins acl_del \
+                top_smoke top_churn top_flood top_flood_defaults top_flood_scrub \
                 top_fill_v4 top_fill_v6s top_fill_v6l top_fill_vrf top_hard_churn \
                 top_walk_four_way top_walk_revisit top_walk_ecc top_walk_depth3 \
                 top_walk_fail top_walk_exists top_walk_fail_reads \

@@ -9,19 +9,24 @@ slots in parallel and picks the longest matching length, so it takes the same
 12 cycles whatever the table holds. Inserts, deletes and modifies borrow
 single pipeline cycles, at most one in 16 while searches saturate the port.
 
-This is release 1.0 (register VERSION reads 1.0) with one later fix: a
-remembered repair now expires after the stuck window, so a much later flip of
-a repaired bit is corrected in place. The results below were measured on
-this RTL, or on the release before the fix where the table says so. The ACL
-classification that the interface specification describes for version 1.1 is
-not in the block yet. Its leaf units (`rtl/wtn_acl.f`) are written and
-unit-tested, but `wtn_top` does not use them.
+This is release 1.0 (register VERSION reads 1.0) with a later fix and the
+first part of ACL classification. The fix lets a remembered repair expire
+after the stuck window, so a much later flip of a repaired bit is corrected
+in place. ACL classification, specified for version 1.1, now runs beside
+every search: banks owned by ACL classes are read with the ACL key in the
+search's own slot, and each result carries the highest-priority matching rule
+at the same constant latency. Its registers, ACL_INSERT, ACL_DELETE and
+ACL_MODIFY work. Two parts are not built yet: an ACL_INSERT that finds no free
+set goes straight to the ACL overflow store, with no displacement walk, and
+FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
 
 ```
  s_search ──► wtn_sched ──► wtn_key ──► wtn_bank x16 ──► wtn_cmp ──► wtn_arb ──► FIFO ──► m_result
                   ▲   (slot      │  cycles 1-2   cycle 3-4      cycles 5-6    cycles 7-11
-                  │   choice)    └──► wtn_ovf (overflow store, compared in cycle 3) ──┘
-                  │                                  default table in wtn_arb ──┘
+                  │   choice)    │  route key or ACL key per bank,  rule or route compare per bank
+                  │              ├──► wtn_ovf (overflow store, compared in cycle 3) ──────┤
+                  │              └──► wtn_acl_ovf (ACL overflow store, cycle 3) ──────────┤
+                  │                      default table, length and priority pick in wtn_arb ┘
   maintenance ────┤ ◄── wtn_ecc (init sweep, repair, scrub, faults)
   requests        │ ◄── wtn_csr (default-table window)
                   │ ◄── wtn_ins (walk), wtn_del ◄── wtn_cmd ◄── s_cmd
@@ -60,6 +65,17 @@ unit-tested, but `wtn_top` does not use them.
   repaired bit reads wrong again within the stuck window is listed as stuck and
   costs one repair and one fault-queue entry of its own kind (STUCK), while a
   bit that flips again only after the window is repaired as usual.
+- ACL classification beside every search: the ACL key (source and
+  destination, protocol, ports, L4-valid, ACL table), four ACL classes with
+  their fixed material and a per-bank GF(2) set function, two pools of range
+  checkers, a rule compare in every bank owned by an ACL class, a 32-entry
+  ACL overflow store, and priority arbitration beside the length arbitration,
+  so both results leave together after 12 cycles. ACL_INSERT (into a free set
+  of the rule's class, else the ACL overflow store), ACL_DELETE and
+  ACL_MODIFY on s_cmd, READ_SLOT and WRITE_SLOT of ACL banks and the ACL
+  overflow store, and the ACL class, checker, occupancy and counter
+  registers. Memory errors in ACL banks raise acl_error and are repaired as
+  in route banks.
 - SymbiYosys proofs of the five properties of the requirements at the reduced
   size, within the limits in the known issues, each also a concurrent SVA
   property in a bound checker. Line, branch and cover-point coverage, and 86
