@@ -14,7 +14,16 @@ tallies of ``make test``, ``make regress``, ``make formal`` and
 ``make coverage`` count it apart, so it does not fail CI, and they say so
 when it passes again.
 
-No test or proof is listed at present.
+========================= ==================================================
+Test                      Reason
+========================= ==================================================
+top_acl_path              Full size, ``make regress`` only. It failed with
+                          its class writes refused (SLVERR), the symptom of
+                          the plusarg fault that also started top_acl in the
+                          same simulation. The fix passes at the reduced
+                          size, but the full-size run was built before it
+                          and has not been run again.
+========================= ==================================================
 
 Features not yet built
 ----------------------
@@ -34,9 +43,14 @@ Features not yet built
   - VERSION still reads 1.0 (0x00010000), where the specification gives
     0x00010001 for version 1.1. PARAM2 and the ACL registers are mapped.
 
-  The layouts and synthesis runs of the README are of the RTL before the ACL
-  search path joined the units, and the formal proofs do not cover ACL
-  commands or rules.
+  The units that gained ACL logic (wtn_slot_pipe, wtn_key, wtn_cmp, wtn_arb,
+  wtn_csr, wtn_cmd, wtn_ins, wtn_del) and the new wtn_acl_ovf are laid out on
+  this RTL, and ``make synth-pnr`` and ``make gatesim`` pass on it. The other
+  four units changed only in a one-bit-wider operation code, and their layouts
+  are of the release RTL. ``make synth`` at full size, ``make churn``,
+  ``make fill`` and ``make flood`` have not been run on this RTL. Of the
+  proofs, cmd_order and engine_bound_del cover ACL commands, and no proof
+  covers ACL priority arbitration, ACL insert bounds or ACL occupancy.
 
 Sign-off
 --------
@@ -49,12 +63,11 @@ Sign-off
   present netlist passes top_smoke and the reset check (``make gatesim``),
   which are simulations, not a proof.
 
-- ``.ci/run`` took 112.6 CPU minutes in its last run, on a clean clone on
-  the 8 cores of an idle machine, against our own limit of 100 (18.8 minutes
-  of wall time, within CI's limit). The unchanged proofs of ``make formal``
-  took 10.4 CPU minutes there against 4.4 in the release's last run, so the
-  machine accounts for most of the rise. No two-core run was made on this
-  tree.
+- ``.ci/run`` took 112.6 CPU minutes in its last measured run, before the
+  ACL tests joined, against our own limit of 100. The full-size top-level
+  tests now run only in ``make regress``, which a rehearsal of the test and
+  coverage steps puts near 40 CPU minutes for ``make test`` and 34 for the
+  mutant rows. No complete ``.ci/run`` has been timed on this tree.
 
 Departures from the requirements
 --------------------------------
@@ -113,6 +126,16 @@ Proof limits
 
 Weaknesses
 ----------
+
+- While a route's copy is poisoned (uncorrectable) in top_ecc, the model takes
+  the whole row as stuck until the WRITE_SLOT repair, so an insert of that
+  route may place it again or complete FULL. This also loosens the checks of
+  the other routes of that row for that time.
+- wtn_key enables the masked banks of an ACL_KEY slot without checking that
+  their owner is an enabled ACL class. The engines only send masks of their
+  class, so no test reaches it.
+- The FLUSH_ACL arms of wtn_slot_pipe's ACL flush register are not reached by
+  any test, because no agent issues the flush yet.
 
 - An insert of n copies costs at least 2n + 2 maintenance cycles and at most
   20n, because the pending register is set and cleared and a copy may walk.

@@ -368,6 +368,30 @@ wtn_ins        4,010.5  41.0   29,142 0      +1,222.4 +64.3   +1,852.3 +37.8   2
 wtn_ovf        3,099.4  40.9   19,935 0      +1,478.0 +56.3   +1,995.4 +23.3   19,947 0        0     42.7    8,269
 ============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
 
+The ACL search path then changed nine units. Each was laid out again on that
+RTL by the same per-unit target, two at a time, and every one passed every
+criterion. wtn_slot_pipe, wtn_csr and wtn_del carry the ACL fields on their
+ports, and at 40% utilization their pins did not fit the core's edge, so
+``syn/config.mk`` gives them 24%.
+
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
+Unit           Area um2 Util % Cells  Macros Setup WC Hold WC Setup BC Hold BC Nets   Unrouted DRC   Minutes Peak MB
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
+wtn_cmd        957.7    44.2   6,894  0      +1,670.4 +68.2   +1,792.5 +50.7   7,486  0        0     11.2    3,114
+wtn_arb        2,892.7  41.2   9,593  16     +1,442.9 +34.8   +1,810.7 +13.0   10,189 0        0     17.3    4,537
+wtn_slot_pipe  2,178.9  29.3   10,496 0      +1,985.8 +31.3   +2,245.8 +0.2    11,847 0        0     17.0    5,995
+wtn_csr        2,283.8  25.4   18,408 0      +1,486.9 +73.4   +1,724.2 +34.3   18,881 0        0     29.8    7,716
+wtn_del        1,876.4  28.0   13,681 0      +1,366.2 +65.1   +1,944.7 +37.2   15,562 0        0     23.1    6,148
+wtn_key        2,330.7  42.2   19,219 0      +1,219.8 +38.3   +1,883.1 +26.3   20,790 0        0     33.0    7,287
+wtn_cmp        2,809.4  43.3   19,712 0      +1,290.9 +34.9   +1,968.9 +30.9   21,219 0        0     36.6    7,384
+wtn_ins        4,234.5  41.3   30,502 0      +1,226.8 +63.3   +1,905.0 +31.1   31,667 0        0     64.5    10,598
+wtn_acl_ovf    2,172.6  41.7   14,164 0      +1,635.1 +53.8   +2,078.6 +25.1   14,441 0        0     22.8    5,721
+============== ======== ====== ====== ====== ======== ======= ======== ======= ====== ======== ===== ======= =======
+
+``make synth-pnr`` on the same RTL gives 167,373 cells, 37,640.2 um2 and 24
+macros with a worst setup slack of +1,547.5 ps, and ``make gatesim`` passes
+on that netlist.
+
 Slack is in ps. Hold repair in the clock-tree step inserted one buffer, in
 wtn_arb, and found no hold violation in the other units.
 wtn_ovf and wtn_ins had stopped in detailed routing when several layouts

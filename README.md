@@ -98,7 +98,7 @@ FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
 | `make flood` | the scrub pass at the reset rate under the full-size memory-error flood, about two million cycles (outside CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, about half an hour and 5 GB on a quiet machine (outside CI); `SYNTH_UNITS="wtn_cmp ..."` times units alone |
 | `make synth-pnr`, `make synth-units`, `make synth-units-pnr` | ASAP7 synthesis and timing of the whole design at the make pnr size, and a generic Yosys cell count of every unit at the full and the pnr size |
-| `make pnr` | the OpenROAD flow on every unit at the pnr size, `PNR_JOBS` units side by side, and `scripts/pnr_report.py` on all twelve (outside CI) |
+| `make pnr` | the OpenROAD flow on every unit at the pnr size, `PNR_JOBS` units side by side, and `scripts/pnr_report.py` on all thirteen (outside CI) |
 | `make gatesim` | the gate-level checks of the pnr-size netlist of `make synth-pnr`: `gate-rtl` (top_smoke on the RTL as synthesis reads it), `gate-smoke` (top_smoke on the netlist, its cells as their Liberty functions, in Verilator) and `gate-reset` (Icarus, the platform's cell models, from unknown state); `make gate-equiv` runs the netlist-against-RTL check outside it |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
@@ -112,17 +112,12 @@ notes (`doc/signoff.rst`). The design is in `rtl/`, its tests and proofs in
 ## Measured results
 
 Every figure was measured on seed 1 by the make target and test in the last
-column. On this RTL every test of `make regress` on seed 1 and its runs on
-seeds 2 and 3 named in the test plan, `make flood`, `make churn` (with its
-earlier figures), `make fill`, the proofs of `make formal` and
-slot_leak_resident of `make formal-long`, the mutant rows named below,
-`make synth`, `make synth-pnr` and `make gatesim` passed, and wtn_ecc was
-laid out again. The other six proofs of `make formal-long`, the other mutant
-rows and the layouts of the other eleven units are of the release RTL, which
-differs from this one only in wtn_ecc_stuck and in constants that those
-units do not use. The per-unit targets of `make pnr` laid out all twelve
-units of the release into one work folder, and `scripts/pnr_report.py`
-reported them together.
+column. The ACL rows, the layouts of the nine units that gained ACL logic or
+are new, `make synth-pnr`, `make gatesim`, the proofs of `make formal` and
+coverage are of this RTL. The other figures were measured on the RTL before
+the ACL search path joined the units (release 1.0 with the stuck window);
+`make synth`, `make churn`, `make fill` and `make flood` have not been run
+again since (see the known issues).
 
 | Figure | Requirement | Measured | Target, test |
 | --- | --- | --- | --- |
@@ -143,13 +138,14 @@ reported them together.
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,858 flips (6,451 of them a repaired bit flipped again after its stuck window) and 11,533 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,084 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,472 cycles after its reporting read; fault queue empty at the end. Seeds 2 and 3 pass too (pass end 1,046,836 to 1,046,871 and 1,047,309 to 1,047,328, worst repair 2,453 and 2,466) | `make flood`, top_flood_scrub_long and its seeds 2 and 3 |
 | Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes: /0 defaults of both families inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window; FLUSH_VRF under searches; READ_SLOT against the backdoor and of every overflow entry against the model; CLASS_OCC of every class against a backdoor count of valid slots | `make test`, top_corner, top_mgmt |
-| Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.6% of lines (2,736 of 2,747) and 99.4% of branches (992 of 998) over the 61 runs of `make test` at both configurations, 226 of 226 cover points hit, in the last `.ci/run` (details in `doc/verification.rst`) | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
+| Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.5% of lines and 99.2% of branches over the 63 runs of `make test` at both configurations, 226 of 226 cover points hit, on this RTL's tests built for coverage | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors; the 29 rows of the ecc, top_ecc and ACL tests and the two stuck-slot rows were run on this RTL and the rest on the release RTL, whose lines they hit unchanged | `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
+| ACL results against the reference model, both sizes | every LPM and ACL result checked, latency constant | top_acl (500 rules in 48 tables, 400 ACL operations, mixed with routes, saturating searches) and its directed, checker, overflow, flip and reset cases pass at full and reduced size; both results at 12 cycles | `make regress`, top_acl, top_acl_directed, top_acl_checker, top_acl_ovf, top_acl_flip, top_acl_reset; `make test`, their reduced runs |
 | Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | aims at half an hour | 18.8 minutes of wall time and 112.6 CPU minutes on the 8 cores of an otherwise idle machine, on a clean clone with an empty HOME, 66 passed, 0 failed; the CPU time is past our own limit of 100 CPU minutes (see the known issues; steps in `doc/verification.rst`) | `.ci/run` |
+| CI time | aims at half an hour | not yet timed on this tree; 18.8 minutes and 112.6 CPU minutes before the ACL tests joined, past our own limit of 100 CPU minutes (see the known issues) | `.ci/run` |
 | Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 469,998 cells and 860,650.5 um2 with 544 macros, worst setup slack +917.1 ps at WC before placement, no failing path (worst paths in `doc/signoff.rst`) | `make synth` |
-| Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist (120,946 cells, 31,062.5 um2, 24 macros, worst setup slack +1,528.8 ps) passes top_smoke with 3,135 searches against the reference model and 0 errors, and every control output is known after reset from unknown state | `make synth-pnr`, `make gatesim` (gate_smoke, gate_reset) |
-| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all twelve units routed, each meeting every criterion, on the release RTL, and wtn_ecc again after the fix (13,559 cells, +991.1 ps setup and +46.7 ps hold at worst); worst setup slack +991.1 ps (wtn_ecc, WC), worst hold slack +8.7 ps (wtn_arb, BC); every unit's figures in `doc/signoff.rst` | `make pnr`, `make pnr-unit-wtn_ecc`, `scripts/pnr_report.py` |
+| Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (167,373 cells, 37,640.2 um2, 24 macros, worst setup slack +1,547.5 ps) passes top_smoke against the reference model, and every control output is known 4 cycles after reset from unknown state | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset) |
+| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all thirteen units routed, each meeting every criterion: wtn_slot_pipe, wtn_key, wtn_cmp, wtn_arb, wtn_csr, wtn_cmd, wtn_ins, wtn_del and wtn_acl_ovf on this RTL, wtn_sched, wtn_bank, wtn_ovf and wtn_ecc on the release RTL with the stuck window (their logic unchanged since); worst setup slack +991.1 ps (wtn_ecc, WC), worst hold slack +0.2 ps (wtn_slot_pipe, BC); every unit's figures in `doc/signoff.rst` | `make pnr-unit-<unit>`, `scripts/pnr_report.py` |
 
 The known issues, from failing tests to departures from the requirements,
 stand in one list in `doc/known_issues.rst`.
