@@ -122,7 +122,8 @@ A search is accepted in the cycle in which ``s_search_valid`` and
 exactly 12 cycles later when ``m_result_ready`` has been high, in the order
 the searches were accepted. With ``m_result_ready`` low the results wait in a
 16-entry FIFO, and ``s_search_ready`` stays low while no FIFO entry is left for
-a new search, so no result is ever dropped or reordered.
+a new search, so no result is ever dropped or reordered. Results held in the
+FIFO are offered one per cycle while ``m_result_ready`` is high.
 
 ========= ======================================================================
 Field     Value
@@ -226,10 +227,11 @@ NUM_BANKS or more, set of 2^SET_BITS or more, way of WAYS or more, entry of
 OVF_DEPTH or more) is a BAD_COMMAND.
 
 Malformed packets. An unknown opcode, a tlast before the last beat the opcode
-and family need, a missing tlast on that beat, a length above 32 (IPv4) or 128
-(IPv6), or a bad VRF or location makes the packet malformed. The engine takes
-beats up to and including tlast, changes nothing, and completes the command
-with BAD_COMMAND. The tag of a malformed packet is taken from its header beat.
+and family need, a missing tlast on that beat, a length above V4_BITS (IPv4)
+or V6_BITS (IPv6), or a bad VRF or location makes the packet malformed. The
+engine takes beats up to and including tlast, changes nothing, and completes
+the command with BAD_COMMAND. The tag of a malformed packet is taken from its
+header beat.
 
 Completion
 ~~~~~~~~~~
@@ -377,8 +379,11 @@ Slot and entry formats
 ----------------------
 
 A slot is a 72-bit code word: 64 data bits and 8 check bits of an extended
-Hamming (72,64) SECDED code. Data bit 63 is valid and bits 62 to 60 are the
-type. An empty slot holds 64 zero data bits.
+Hamming (72,64) SECDED code. Data bits 0 to 63 sit, in order, at the code
+positions from 3 to 71 that are not powers of two. Check bit j (0 to 6) is the
+parity of the data bits whose positions have bit j set, and check bit 7 makes
+the 72 bits even. Data bit 63 is valid and bits 62 to 60 are the type. An
+empty slot holds 64 zero data bits.
 
 ===== ==================================================
 Type  Meaning
@@ -402,9 +407,10 @@ IPv6 to /64       2      10      7       52      20
 IPv6 above /64    4      10      8       116     20
 ================= ====== ======= ======= ======= ===================
 
-The widths are VRF_BITS, the length widths for 32, 64 and 128, the tag widths
-V4_BITS-SET_BITS, V6_BITS/2-SET_BITS and V6_BITS-SET_BITS, and NH_BITS. A
-two-way entry sits in ways 0-1 or 2-3, and a four-way entry fills a set.
+The widths are VRF_BITS, the fewest bits that hold 0 to V4_BITS, V6_BITS/2
+and V6_BITS (4, 3 and 4 at the reduced size), the tag widths V4_BITS-SET_BITS,
+V6_BITS/2-SET_BITS and V6_BITS-SET_BITS, and NH_BITS. A two-way entry sits in
+ways 0-1 or 2-3, and a four-way entry fills a set.
 
 The tag is the prefix with the index field (SET_BITS bits ending at the
 class's index end P) taken out, left aligned, zero beyond max(L, P). An
@@ -483,7 +489,8 @@ width's address bits (32, 64 or 128), P is above min_len in a class that is
 not its family's shortest, an IPv6 class crosses /64, a four-way class exists
 with WAYS below 4, two classes of one family overlap, or an enabled class owns
 no bank; and when a bank is owned by a disabled class. A failed check leaves
-the engine disabled and sets STATUS.config_error.
+the engine disabled and sets STATUS.config_error, and a passing check clears
+it.
 
 Density. With the overflow store full, the first INSERT that completes FULL
 comes at or above 85% of the class's slots for a class of random prefixes of
@@ -496,18 +503,27 @@ Changing the layout. Class and ownership registers can be written only while
 CTRL.enable is 0 and STATUS.idle is 1; otherwise the write is refused with
 SLVERR and has no effect. The first enable after any class or ownership write
 clears every bank and the overflow store and zeroes the occupancy counters (the
-default table is kept). While it runs (2^SET_BITS cycles) STATUS.sweeping is
-1, ``s_search_ready`` is low and ``s_cmd_tready`` is low for the first beat of
-a packet. The later beats of a packet whose first beat was taken before the
-sweep are still accepted, and that command is decided as below.
+default table is kept). While it runs STATUS.sweeping is 1, ``s_search_ready``
+is low and ``s_cmd_tready`` is low for the first beat of a packet. With B the
+first cycle in which the enabling write's response is offered (see Access
+timing), this lasts from cycle B + 3 to cycle B + 2^SET_BITS + 7 (B + 4,103 at
+full size, B + 15 at the reduced size). STATUS.enabled rises at the end of
+cycle B + 2^SET_BITS + 9, so searches accepted in the two cycles before it
+miss, and a one-beat command taken in the first of them completes DISABLED.
+These cycles hold when no repair, scrub or default-table access is under way
+at B + 2. One that is under way delays the sweep until it has ended. The later
+beats of a packet whose first beat was taken before the sweep are still
+accepted, and that command is decided as below.
 
-Enable and idle. Clearing CTRL.enable stops searches and new commands at
-once, and STATUS.enabled drops with it. A command already running completes
-normally, and commands started after the write complete with DISABLED.
-STATUS.idle reads 1 once no command is running, every completion has been
+Enable and idle. Clearing CTRL.enable makes later searches miss and stops new
+commands at once, and STATUS.enabled drops with it. A command already running
+completes normally, and commands started after the write complete with
+DISABLED. STATUS.idle reads 0 while CTRL.enable is 1. After a disable it reads
+1 once no command is being received or running, every completion has been
 taken from ``m_cpl``, and every search accepted before the disable has left the
-pipeline. A completion held back by ``m_cpl_tready`` low therefore keeps idle at
-0 and class writes refused.
+pipeline (results waiting in the result FIFO do not count). A completion held
+back by ``m_cpl_tready`` low therefore keeps idle at 0 and class writes
+refused.
 
 A command is decided once its tlast beat has been taken and the completion of
 the command ahead of it has entered the completion queue. It runs when
@@ -532,10 +548,12 @@ clears the banks again after the running sweep.
 Registers
 ---------
 
-s_axil is a 32-bit AXI4-Lite slave with 12-bit byte addresses. Reads and
-writes of unmapped addresses answer DECERR. A write to a read-only register,
-with a strobe low, or refused by a rule below answers SLVERR and has no effect.
-Reserved bits read 0 and are ignored on write.
+s_axil is a 32-bit AXI4-Lite slave with 12-bit byte addresses. The two low
+address bits are ignored. Reads and writes of unmapped addresses answer
+DECERR, and a read of a write-only register (FAULT_POP, DEF_CMD, CNT_CLEAR)
+returns 0 with OKAY. A write to a read-only register, with a strobe low, or
+refused by a rule below answers SLVERR and has no effect. Reserved bits read 0
+and are ignored on write.
 
 =========== ================ ====== ============ ====================================
 Offset      Name             Access Reset        Contents
@@ -567,7 +585,7 @@ Offset      Name             Access Reset        Contents
                                                  2 writes DEF_DATA to the entry
 0x03C       DEF_STATUS       RO     0            [0] busy, [2:1] error class of the
                                                  last read
-0x040       CNT_CLEAR        WO     -            writing 1 zeroes every counter
+0x040       CNT_CLEAR        WO     -            [0] 1 zeroes every counter
 0x044       OVF_COUNT        RO     0            valid overflow entries
 0x048       VERSION          RO     0x00010000   [31:16] major (1), [15:0] minor (0)
 0x100+16c   CLASS_CFG c      RW     0            [7:0] min_len, [15:8] max_len,
@@ -707,9 +725,11 @@ result or completion of work in progress at reset is delivered. The block has
 one clock domain, so this reset is the only one.
 
 After reset the init sweep writes an empty, correctly encoded row to every set
-of every bank and an empty entry to every default-table row, taking
-max(2^SET_BITS, 2^VRF_BITS) cycles. ``s_search_ready`` and ``s_cmd_tready`` are
-low until it ends, then STATUS.init_done is set. s_axil is served from the
+of every bank and an empty entry to every default-table row, one set per
+cycle. Counting the first cycle with ``rst_n`` high as cycle 0,
+``s_search_ready`` and ``s_cmd_tready`` are low up to cycle max(2^SET_BITS,
+2^VRF_BITS) + 4 and rise in the next cycle (4,101 at full size, 13 at the
+reduced size), in which STATUS.init_done is set. s_axil is served from the
 first cycle after reset. The engine then stays disabled until software has
 written its classes and set CTRL.enable.
 
