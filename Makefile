@@ -98,7 +98,7 @@ export OBJCACHE   ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
 endif
 
-.PHONY: all test regress coverage churn fill flood lint elab formal formal-long mutants synth synth-units \
+.PHONY: all test regress coverage churn fill flood lint elab formal formal-long mutants budgets synth synth-units \
         synth-units-pnr synth-pnr pnr gatesim gate-netlist gate-rtl gate-smoke gate-reset gate-equiv \
         clean FORCE
 
@@ -199,6 +199,18 @@ formal-long:
 # every entry that make test left there.
 mutants:
 	@PYTHONCOERCECLOCALE=0 python3 scripts/mutants.py
+
+# The boundary budgets of syn/constraint.sdc against the connections of
+# wtn_top at the pnr size, whose units are laid out one by one
+BUDGET_JSON := $(BUILD_DIR)/budgets/wtn_top.json
+budgets:
+	@mkdir -p $(dir $(BUDGET_JSON))
+	@yosys -q -l $(dir $(BUDGET_JSON))yosys.log -p "read_verilog -defer -Irtl \
+	  $(filter %.v,$(shell cat $(FILELIST))); hierarchy -top $(TOP) \
+	  $(foreach p,$(PNR_PARAMS),-chparam $(subst =, ,$(p))); proc $(TOP); opt_clean $(TOP); \
+	  select $(TOP); write_json -selected $(BUDGET_JSON)" >/dev/null || \
+	  { echo "FAIL  budgets: Yosys could not read wtn_top, see $(dir $(BUDGET_JSON))yosys.log"; exit 1; }
+	@python3 scripts/budget_check.py syn/constraint.sdc $(BUDGET_JSON)
 
 # ASAP7 synthesis and timing, outside CI: the whole design at full size (about
 # half an hour and 5 GB), the generic cell count of every unit, and the make pnr
