@@ -1,15 +1,16 @@
 // Delete, modify, slot access and VRF flush engine (maintenance agent 3)
 //
 // Delete and modify read the candidate rows of every copy of the route with
-// READ_KEY and rewrite each row holding an exact match, then the overflow
-// entry if copy 0 found one. ACL_DELETE and ACL_MODIFY do the same with one
-// ACL_KEY per bank holding the rule, and one ACL_OVF_UPDATE when the ACL
-// overflow store holds it. Slot reads and writes go straight to one bank row
-// or overflow entry. A flush raises the flush register, sweeps every set of
-// the route banks clearing the VRF's entries, then clears its overflow entries
-// and both defaults before dropping the register. Each set is read again after
-// every row write, which checks that row and finds the next bank; a bank is
-// written once per set, and a row that reads back wrong goes to the fault queue.
+// READ_KEY and rewrite each row holding an exact match, every matching entry
+// of the row in its one write, then the overflow entry if copy 0 found one.
+// ACL_DELETE and ACL_MODIFY do the same with one ACL_KEY per bank holding the
+// rule, and one ACL_OVF_UPDATE when the ACL overflow store holds it. Slot reads
+// and writes go straight to one bank row or overflow entry. A flush raises the
+// flush register, sweeps every set of the route banks clearing the VRF's
+// entries, then clears its overflow entries and both defaults before dropping
+// the register. Each set is read again after every row write, which checks that
+// row and finds the next bank; a bank is written once per set, and a row that
+// reads back wrong goes to the fault queue.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_del #(
@@ -193,8 +194,7 @@ module wtn_del #(
   reg pick_valid_reg;
   reg more_reg;
   reg [BANK_BITS-1:0] pick_bank_reg;
-  reg [WAY_BITS-1:0] pick_way_reg;
-  reg [WAYS-1:0] pick_clear_reg;
+  reg [WAYS-1:0] pick_ways_reg;
   reg [SET_BITS-1:0] pick_set_reg;
   reg [WAYS*SLOT_DATA_BITS-1:0] row_data_reg;
   reg [WAYS*SLOT_CHECK_BITS-1:0] row_check_reg;
@@ -387,15 +387,16 @@ module wtn_del #(
   wire pick_valid;
   wire pick_more;
   wire [BANK_BITS-1:0] pick_bank;
-  wire [WAY_BITS-1:0] pick_way;
-  wire [WAYS-1:0] pick_clear;
+  wire [WAYS-1:0] pick_ways;
   wire [SET_BITS-1:0] pick_set;
   wire [WAYS*SLOT_DATA_BITS-1:0] pick_row_data;
   wire [WAYS*SLOT_CHECK_BITS-1:0] pick_row_check;
   wire [WAYS*2-1:0] pick_row_err;
   /* verilator lint_off UNUSEDSIGNAL */
-  // Existence is an insert question
+  // Existence is an insert question, and a row write acts on every way of
+  // the mask rather than on the lowest
   wire pick_exact_any;
+  wire [WAY_BITS-1:0] pick_way;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wtn_ins_pick #(
@@ -422,7 +423,7 @@ module wtn_del #(
       .pick_valid(pick_valid),
       .pick_bank (pick_bank),
       .pick_way  (pick_way),
-      .pick_clear(pick_clear),
+      .pick_ways (pick_ways),
       .pick_set  (pick_set),
       .row_data  (pick_row_data),
       .row_check (pick_row_check),
@@ -438,9 +439,10 @@ module wtn_del #(
       ({{(ADDR_BITS - COPY_BITS) {1'b0}}, copy_reg} << copy_shift);
   wire ovf_hit_now = ovf_exact_reg && (copy_reg == {COPY_BITS{1'b0}}) && !ovf_done_reg;
 
-  // Entry payload of the picked way, left aligned, with the next hop replaced
+  // Rewrite of every flagged entry of the row. The exact flag sits on the
+  // first way of an aligned entry, so each way looks up the flag of its own
+  // entry and places its slot in a left-aligned payload to find the next hop.
   reg [V6L_PAYLOAD_BITS-1:0] payload;
-  integer entry_ways;
   integer entry_start;
   integer entry_offset;
   reg [ROW_BITS-1:0] write_row;
@@ -452,27 +454,6 @@ module wtn_del #(
   integer way;
 
   always @* begin
-    case (kind_reg)
-      KIND_V6S: entry_ways = 2;
-      KIND_V6L: entry_ways = 4;
-      default:  entry_ways = 1;
-    endcase
-
-    entry_start = {{WAY_PAD{1'b0}}, pick_way_reg};
-    payload = {V6L_PAYLOAD_BITS{1'b0}};
-    for (way = 0; way < WAYS; way = way + 1) begin
-      entry_offset = way - entry_start;
-      if ((way >= entry_start) && (way < entry_start + entry_ways)) begin
-        payload[PAYLOAD_TOP-entry_offset*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS] =
-            row_data_reg[way*SLOT_DATA_BITS+:SLOT_PAYLOAD_BITS];
-      end
-    end
-    case (kind_reg)
-      KIND_V6S: payload[V6L_PAYLOAD_BITS-V6S_USED_BITS+:NH_BITS] = nh_reg;
-      KIND_V6L: payload[V6L_PAYLOAD_BITS-V6L_USED_BITS+:NH_BITS] = nh_reg;
-      default:  payload[V6L_PAYLOAD_BITS-V4_USED_BITS+:NH_BITS] = nh_reg;
-    endcase
-
     // Rule payload with priority and result rewritten
     for (way = 0; way < WAYS; way = way + 1) begin
       rule_payload[RULE_TOP-way*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS] =
@@ -482,16 +463,32 @@ module wtn_del #(
     rule_payload[RULE_TOP-ACLR_RESULT_OFF-:NH_BITS] = nh_reg;
 
     for (way = 0; way < WAYS; way = way + 1) begin
-      old_valid[way] = row_data_reg[way*SLOT_DATA_BITS+SLOT_VALID_BIT];
+      case (kind_reg)
+        KIND_V6S: entry_start = way - (way % 2);
+        KIND_V6L: entry_start = way - (way % 4);
+        default:  entry_start = way;
+      endcase
       entry_offset = way - entry_start;
-      in_entry = (way >= entry_start) && (way < entry_start + entry_ways);
+      in_entry = pick_ways_reg[entry_start];
+
+      // This way's part of its entry's payload, next hop replaced
+      payload = {V6L_PAYLOAD_BITS{1'b0}};
+      payload[PAYLOAD_TOP-entry_offset*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS] =
+          row_data_reg[way*SLOT_DATA_BITS+:SLOT_PAYLOAD_BITS];
+      case (kind_reg)
+        KIND_V6S: payload[V6L_PAYLOAD_BITS-V6S_USED_BITS+:NH_BITS] = nh_reg;
+        KIND_V6L: payload[V6L_PAYLOAD_BITS-V6L_USED_BITS+:NH_BITS] = nh_reg;
+        default:  payload[V6L_PAYLOAD_BITS-V4_USED_BITS+:NH_BITS] = nh_reg;
+      endcase
+
+      old_valid[way] = row_data_reg[way*SLOT_DATA_BITS+SLOT_VALID_BIT];
       slot_data = row_data_reg[way*SLOT_DATA_BITS+:SLOT_DATA_BITS];
       write_raw[way] = (row_err_reg[way*2+:2] == ERR_UNC);
       if ((op_reg == OP_WRITE_SLOT) && (way == {{WAY_PAD{1'b0}}, loc_way_reg})) begin
         slot_data = wdata_reg;
         write_raw[way] = 1'b0;
       end else if (op_reg == OP_FLUSH_VRF) begin
-        if (pick_clear_reg[way]) begin
+        if (pick_ways_reg[way]) begin
           slot_data = {SLOT_DATA_BITS{1'b0}};
         end
       end else if (is_route && in_entry && !write_raw[way]) begin
@@ -942,7 +939,7 @@ module wtn_del #(
       if (step_reg == STEP_FLUSH_ROW) begin
         wrote_bank_reg  <= pick_bank_reg;
         wrote_raw_reg   <= write_raw;
-        wrote_clear_reg <= pick_clear_reg;
+        wrote_clear_reg <= pick_ways_reg;
       end
       pick_mode_reg <= plan_mode;
       pick_scope_reg <= plan_scope;
@@ -997,8 +994,7 @@ module wtn_del #(
       pick_valid_reg <= pick_valid;
       more_reg <= pick_more;
       pick_bank_reg <= pick_bank;
-      pick_way_reg <= pick_way;
-      pick_clear_reg <= pick_clear;
+      pick_ways_reg <= pick_ways;
       pick_set_reg <= pick_set;
       row_data_reg <= pick_row_data;
       row_check_reg <= pick_row_check;

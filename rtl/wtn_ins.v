@@ -309,9 +309,10 @@ module wtn_ins #(
   wire [BANK_BITS-1:0] pick_bank;
   wire [WAY_BITS-1:0] pick_way;
   /* verilator lint_off UNUSEDSIGNAL */
-  // The flush outputs of the shared picker are not needed for inserts
+  // An insert places or removes one entry per row, so it needs neither the
+  // way mask nor the further candidates of the shared picker
   wire pick_more;
-  wire [WAYS-1:0] pick_clear;
+  wire [WAYS-1:0] pick_ways;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SET_BITS-1:0] pick_set;
   wire [WAYS*SLOT_DATA_BITS-1:0] pick_row_data;
@@ -342,7 +343,7 @@ module wtn_ins #(
       .pick_valid(pick_valid),
       .pick_bank (pick_bank),
       .pick_way  (pick_way),
-      .pick_clear(pick_clear),
+      .pick_ways (pick_ways),
       .pick_set  (pick_set),
       .row_data  (pick_row_data),
       .row_check (pick_row_check),

@@ -4,8 +4,8 @@
 // asks for: a free position of the entry width, an exact-match flag, or a
 // valid entry of the given VRF. An ACL rule needs the whole set free. We pick
 // one candidate (most free slots first, then the lowest bank) and hand back
-// its row, its set and the way of interest, ready to be registered by the
-// engine.
+// its row, its set, its lowest way of interest and the mask of all of them,
+// ready to be registered by the engine.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ins_pick #(
@@ -32,7 +32,7 @@ module wtn_ins_pick #(
     pick_valid,
     pick_bank,
     pick_way,
-    pick_clear,
+    pick_ways,
     pick_set,
     row_data,
     row_check,
@@ -60,7 +60,7 @@ module wtn_ins_pick #(
   output reg pick_valid;
   output reg [BANK_BITS-1:0] pick_bank;
   output reg [WAY_BITS-1:0] pick_way;
-  output reg [WAYS-1:0] pick_clear;
+  output reg [WAYS-1:0] pick_ways;
   output reg [SET_BITS-1:0] pick_set;
   output reg [WAYS*SLOT_DATA_BITS-1:0] row_data;
   output reg [WAYS*SLOT_CHECK_BITS-1:0] row_check;
@@ -71,6 +71,7 @@ module wtn_ins_pick #(
   reg [NUM_BANKS*COUNT_BITS-1:0] score;
   reg [NUM_BANKS*WAY_BITS-1:0] first_way;
   reg [NUM_BANKS*WAYS-1:0] clear;
+  reg [NUM_BANKS*WAYS-1:0] ways;
   reg [WAYS-1:0] free_way;
   reg [WAYS-1:0] start_way;
   reg [WAYS-1:0] exact_way;
@@ -95,6 +96,7 @@ module wtn_ins_pick #(
     score = {(NUM_BANKS * COUNT_BITS) {1'b0}};
     first_way = {(NUM_BANKS * WAY_BITS) {1'b0}};
     clear = {(NUM_BANKS * WAYS) {1'b0}};
+    ways = {(NUM_BANKS * WAYS) {1'b0}};
     exact_any = 1'b0;
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       in_scope = scope[bank] && rsp_data[MR_READ_LSB+bank];
@@ -153,6 +155,7 @@ module wtn_ins_pick #(
         default: interest = {WAYS{1'b1}};
       endcase
       candidate[bank] = in_scope && (|interest);
+      ways[bank*WAYS+:WAYS] = interest;
       if (mode == PICK_FREE) begin
         score[bank*COUNT_BITS+:COUNT_BITS] = free_count;
       end
@@ -192,7 +195,7 @@ module wtn_ins_pick #(
     more = |(candidate & ~winner);
     pick_bank = {BANK_BITS{1'b0}};
     pick_way = {WAY_BITS{1'b0}};
-    pick_clear = {WAYS{1'b0}};
+    pick_ways = {WAYS{1'b0}};
     pick_set = {SET_BITS{1'b0}};
     row_data = {(WAYS * SLOT_DATA_BITS) {1'b0}};
     row_check = {(WAYS * SLOT_CHECK_BITS) {1'b0}};
@@ -200,10 +203,10 @@ module wtn_ins_pick #(
     word = 0;
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
       if (winner[bank]) begin
-        pick_bank  = pick_bank | bank[BANK_BITS-1:0];
-        pick_way   = pick_way | first_way[bank*WAY_BITS+:WAY_BITS];
-        pick_clear = pick_clear | clear[bank*WAYS+:WAYS];
-        pick_set   = pick_set | rsp_data[MR_SETS_LSB+bank*SET_BITS+:SET_BITS];
+        pick_bank = pick_bank | bank[BANK_BITS-1:0];
+        pick_way  = pick_way | first_way[bank*WAY_BITS+:WAY_BITS];
+        pick_ways = pick_ways | ways[bank*WAYS+:WAYS];
+        pick_set  = pick_set | rsp_data[MR_SETS_LSB+bank*SET_BITS+:SET_BITS];
         for (way = 0; way < WAYS; way = way + 1) begin
           word = (bank * WAYS + way) * MR_WAY_BITS;
           row_data[way*SLOT_DATA_BITS+:SLOT_DATA_BITS] =
