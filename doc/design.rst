@@ -191,11 +191,13 @@ wtn_del      2 x NUM_BANKS + 1 (33; 5)         2 x NUM_BANKS + 1 (33; 5)
 ============ ================================= ===========================
 
 A wtn_del transaction is one copy of a route: READ_KEY, then a WRITE_ROW for
-the bank holding the copy, or a NOP, plus the overflow write at copy 0. It is
-three slots unless WRITE_SLOT has stored the same copy in several banks, since
-each further bank takes another READ_KEY and WRITE_ROW. The sweeps are single
-wtn_ecc transactions of 2^SET_BITS + 1 slots and are left out of every bound
-here.
+the bank holding the copy, or a NOP, plus the overflow write at copy 0. The
+WRITE_ROW rewrites every entry of the row whose exact-match flag is set, so a
+copy that WRITE_SLOT has stored twice in one row costs nothing more. The
+transaction is three slots unless WRITE_SLOT has stored the same copy in
+several banks, since each further bank takes another READ_KEY and WRITE_ROW.
+The sweeps are single wtn_ecc transactions of 2^SET_BITS + 1 slots and are
+left out of every bound here.
 
 An agent's longest wait, from ``mq_valid`` rising to ``mq_ready``, is
 16 x S + 15 cycles, where S is the sum of the longest turns of the other three

@@ -357,7 +357,9 @@ The worst case is about one second at 320 MHz and needs an unbroken flood of
 repairs for the whole flush.
 
 DELETE removes the route (every copy of it), MODIFY replaces its next hop
-(every copy). A /0 DELETE or MODIFY acts on the default entry. A default entry
+(every copy). Where WRITE_SLOT has stored a copy more than once in one row,
+the one write of that row clears or rewrites every entry of the row that
+matches. A /0 DELETE or MODIFY acts on the default entry. A default entry
 with an uncorrectable error counts as absent.
 
 READ_SLOT returns one bank slot (code word, error class and corrected data) or
