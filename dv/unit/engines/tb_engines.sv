@@ -559,6 +559,8 @@ module tb_engines;
   int ins_cmd_ops = 0;
   logic [MOP_BITS-1:0] last_ins_op;
   bit presence_check = 1;
+  // Set while WRITE_SLOT has stored a copy twice on purpose
+  bit repeats_allowed = 0;
 
   // The running command, for op checks
   int cur_op = 0;
@@ -1062,7 +1064,10 @@ module tb_engines;
         fail($sformatf("route %h/%0d has the wrong next hop", addr, len));
       if (class_for(family_of_class(c), len) != c) fail("route stored in the wrong class");
       copy_key = {key, addr};
-      if (seen.exists(copy_key)) fail($sformatf("copy %h of a /%0d stored twice", addr, len));
+      if (seen.exists(copy_key)) begin
+        if (!repeats_allowed) fail($sformatf("copy %h of a /%0d stored twice", addr, len));
+        continue;
+      end
       seen[copy_key]   = 1;
       bank_copies[key] = bank_copies.exists(key) ? bank_copies[key] + 1 : 1;
     end
@@ -1584,6 +1589,97 @@ module tb_engines;
     expect_route(OP_MODIFY, family, 3, len, prefix, 8, ST_OK);
     expect_route(OP_DELETE, family, 3, len, prefix, 0, ST_OK);
     if (ovf_valid[idx]) fail("overflow entry not deleted");
+  endtask
+
+  // A route that WRITE_SLOT stores a second time in its own row, above the
+  // entry the insert placed. MODIFY must give both the new next hop and
+  // DELETE must clear both, each with the one row write of its copy. With
+  // poisoned set, a third copy on an uncorrectable slot must count as absent
+  // and keep its word.
+  task automatic repeated_copies(input int family, input int len,
+                                 input logic [ADDR_BITS-1:0] raw_addr, input bit poisoned);
+    int c = class_for(family, len);
+    int kind = kind_of(c);
+    int ways = entry_ways(kind);
+    logic [VRF_BITS-1:0] vrf = 5;
+    logic [ADDR_BITS-1:0] addr = mask_to(raw_addr, len);
+    int bank = -1;
+    int set = 0;
+    int way = -1;
+    int spare = -1;
+    int third = -1;
+    int status;
+    int slots;
+
+    if (copies_for(family, len) != 1) fail("repeated_copies: route must be a single copy");
+    expect_route(OP_INSERT, family, vrf, len, addr, 11, ST_OK);
+    for (int b = 0; b < NUM_BANKS && bank < 0; b++) begin
+      int row_set;
+      if (!(own_en[b] && own_class[b] == c)) continue;
+      row_set = set_of(b, c, vrf, addr);
+      for (int w = 0; w < WAYS; w += ways) begin
+        if (exact_at(b, c, row_set, w, vrf, len, addr)) begin
+          bank = b;
+          set  = row_set;
+          way  = w;
+        end
+      end
+    end
+    if (bank < 0) begin
+      fail("repeated_copies: route not placed in a bank");
+      return;
+    end
+
+    // Free positions above the entry
+    for (int w = way + ways; w + ways <= WAYS; w += ways) begin
+      bit all_free = 1;
+      for (int o = 0; o < ways; o++) if (!slot_free(slot_index(bank, set, w + o))) all_free = 0;
+      if (all_free && spare < 0) spare = w;
+      else if (all_free && third < 0) third = w;
+    end
+    if (spare < 0) begin
+      fail("repeated_copies: no free position above the entry");
+      return;
+    end
+    if (poisoned && third < 0) fail("repeated_copies: no room for the poisoned copy");
+
+    // Second copy, and the third, through WRITE_SLOT
+    for (int o = 0; o < ways; o++) begin
+      logic [63:0] word = mem_data[slot_index(bank, set, way + o)];
+      issue_command(OP_WRITE_SLOT, family, 0, 0, '0, 0, 0, bank, set, spare + o, word, status,
+                    slots);
+      if (status != ST_OK) fail("repeated_copies: WRITE_SLOT of the second copy");
+      if (poisoned && third >= 0) begin
+        issue_command(OP_WRITE_SLOT, family, 0, 0, '0, 0, 0, bank, set, third + o, word, status,
+                      slots);
+        if (status != ST_OK) fail("repeated_copies: WRITE_SLOT of the third copy");
+      end
+    end
+    if (!exact_at(bank, c, set, spare, vrf, len, addr))
+      fail("repeated_copies: second copy not stored");
+    if (poisoned && third >= 0) begin
+      for (int o = 0; o < ways; o++) begin
+        int slot = slot_index(bank, set, third + o);
+        mem_err[slot] = ERR_UNC;
+        poison_word[slot] = {mem_check[slot], mem_data[slot]};
+      end
+    end
+
+    repeats_allowed = 1;
+    check_table();
+    expect_route(OP_MODIFY, family, vrf, len, addr, 12, ST_OK);
+    if (nh_at(bank, set, way, c) != 12 || nh_at(bank, set, spare, c) != 12)
+      fail($sformatf("MODIFY left next hops %0d and %0d in one row", nh_at(bank, set, way, c),
+                     nh_at(bank, set, spare, c)));
+    expect_route(OP_DELETE, family, vrf, len, addr, 0, ST_OK);
+    for (int o = 0; o < ways; o++) begin
+      if (mem_data[slot_index(bank, set, way+o)][SLOT_VALID_BIT] ||
+          mem_data[slot_index(bank, set, spare+o)][SLOT_VALID_BIT])
+        fail("DELETE left a copy of the route in its row");
+    end
+    expect_route(OP_DELETE, family, vrf, len, addr, 0, ST_NOT_FOUND);
+    repeats_allowed = 0;
+    clear_routes();
   endtask
 
   always @(posedge clk) begin
@@ -2157,6 +2253,8 @@ module tb_engines;
     clear_routes();
     lengths = '{6, 7, 8, 5};
     flush_stuck_test(lengths);
+    clear_routes();
+    repeated_copies(0, 8, addr_top(0, 'h5A, 8), 0);
 
     clear_routes();
     fill_test(0, 8, 5);
@@ -2226,6 +2324,9 @@ module tb_engines;
     clear_routes();
     lengths = '{24, 28, 32, 22};
     flush_stuck_test(lengths);
+    clear_routes();
+    repeated_copies(0, 24, addr_top(0, 'h0A0C0D, 24), 1);
+    repeated_copies(1, 56, addr_top(1, 'h2001_0DB8_4567_89, 56), 0);
 
     // One row group of the /25-/32 class, then the overflow store
     clear_routes();
