@@ -13,24 +13,28 @@ set clock_period [get_property [get_clocks core_clock] period]
 # have it there by its class's deadline, and the receiver takes it as arriving
 # a margin later, which covers the wire and any glue of wtn_top on the way.
 # So a driver's maximum output delay and a receiver's maximum input delay add
-# up to the period plus the margin. The two ends of a net always fall in one
-# class. Deadline and margin are fractions of the period.
+# up to the period plus the margin. Deadline and margin are fractions of the
+# period.
 set budget_classes {
   data     {0.35 0.10}
   status   {0.12 0.03}
   request  {0.25 0.05}
   grant    {0.55 0.10}
   glue     {0.25 0.05}
+  reset    {0.10 0.00}
   external {0.30 0.00}
   ready    {0.55 0.00}
 }
 
 # Ports not named here are data. The request, grant and ready classes carry
 # the slot handshake, which passes through wtn_sched in the same cycle, and
-# wtn_csr turns init_done into its request. credit_ok comes from a flop of
-# wtn_top. external covers rst_n and s_search_valid, which an integrator
-# drives from its own flops, and ready the block's handshake outputs that
-# depend on them in the same cycle.
+# wtn_csr turns init_done into its request. The agents' data reaches the
+# grant-class mq_data of wtn_slot_pipe through the issue mux, which the later
+# class only makes safer. credit_ok comes from a flop of wtn_top. An
+# integrator drives rst_n from its reset synchronizer and s_search_valid from
+# its own flops. Several handshake outputs, wtn_csr's request among them, are
+# gated by rst_n in the same cycle, so the reset class leaves them most of
+# their own budget.
 set port_classes {
   init_done      status
   sweeping       status
@@ -56,7 +60,7 @@ set port_classes {
   cnt_search     grant
   cnt_maint_cmd  grant
   credit_ok      glue
-  rst_n          external
+  rst_n          reset
   s_search_valid external
   s_search_ready ready
   s_cmd_tready   ready
