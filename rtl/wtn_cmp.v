@@ -450,6 +450,8 @@ module wtn_cmp #(
       s7_acl_bank_hit <= {NUM_BANKS{1'b0}};
       s7_acl_error    <= 1'b0;
       s7_rpt_valid    <= {NUM_BANKS{1'b0}};
+      s7_corr_count   <= {COUNT_BITS{1'b0}};
+      s7_unc_count    <= {COUNT_BITS{1'b0}};
       s7_mrsp_read    <= {NUM_BANKS{1'b0}};
     end else begin
       s7_bank_hit <= bank_hit;
@@ -457,6 +459,8 @@ module wtn_cmp #(
       s7_acl_bank_hit <= acl_hit;
       s7_acl_error <= |(bank_errored & bank_acl_flag_reg);
       s7_rpt_valid <= bank_errored;
+      s7_corr_count <= corr_count;
+      s7_unc_count <= unc_count;
       s7_mrsp_read <= s6_valid_reg ? s6_read_reg : {NUM_BANKS{1'b0}};
     end
   end
@@ -470,8 +474,6 @@ module wtn_cmp #(
     s7_rpt_unc    <= slot_unc;
     s7_rpt_sets   <= s6_sets_reg;
     s7_rpt_syn    <= s6_syn_reg;
-    s7_corr_count <= corr_count;
-    s7_unc_count  <= unc_count;
   end
 
   // Response rows are only loaded by maintenance reads, to save power
