@@ -295,12 +295,14 @@ module wtn_arb #(
   reg     [          1:0] s7_def_err_reg;
   integer                 table_family;
 
+  // The error flags have no reset, so after a reset of one edge they can
+  // still hold a read from before it. The read bits keep that out of the report.
   always @(posedge clk) begin
     if (!rst_n) begin
       def_rpt_valid <= 2'b00;
     end else begin
-      def_rpt_valid[FAMILY_V4] <= s6_err_reg[FAMILY_V4*2+:2] != ERR_NONE;
-      def_rpt_valid[FAMILY_V6] <= s6_err_reg[FAMILY_V6*2+:2] != ERR_NONE;
+      def_rpt_valid[FAMILY_V4] <= s6_read_reg[FAMILY_V4] && s6_err_reg[FAMILY_V4*2+:2] != ERR_NONE;
+      def_rpt_valid[FAMILY_V6] <= s6_read_reg[FAMILY_V6] && s6_err_reg[FAMILY_V6*2+:2] != ERR_NONE;
     end
   end
 
