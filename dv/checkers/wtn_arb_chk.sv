@@ -44,7 +44,9 @@ module wtn_arb_chk #(
     input                         res_hit,
     input                         res_err,
     input                         res_acl_hit,
-    input                         res_acl_err
+    input                         res_acl_err,
+    input [                  1:0] s5_table_read,
+    input [                  1:0] def_rpt_valid
 );
 
   // The top keeps one FIFO entry per search in flight, so a push never stalls
@@ -152,6 +154,16 @@ module wtn_arb_chk #(
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !m_result_valid);
 
+  // A default-table error report needs a read in cycle 5 two cycles before,
+  // with no reset in between
+  for (genvar family = 0; family < 2; family++) begin : g_def_report
+    a_def_report_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        def_rpt_valid[family] |-> $past(rst_n, 1) && $past(rst_n, 2) && $past(
+        s5_table_read[family], 2
+    ));
+  end
+
 endmodule
 
 bind wtn_arb wtn_arb_chk #(
@@ -199,5 +211,7 @@ bind wtn_arb wtn_arb_chk #(
     .res_hit       (res_hit),
     .res_err       (res_err),
     .res_acl_hit   (res_acl_hit),
-    .res_acl_err   (res_acl_err)
+    .res_acl_err   (res_acl_err),
+    .s5_table_read (s5_read_reg),
+    .def_rpt_valid (def_rpt_valid)
 );

@@ -29,7 +29,12 @@ module wtn_search_chk #(
     input logic [NUM_BANKS*WAYS*2-1:0] s6_err,
     input logic [NUM_BANKS-1:0] s7_bank_hit,
     input logic [NUM_BANKS*8-1:0] s7_bank_len,
-    input logic [NUM_BANKS*NH_BITS-1:0] s7_bank_nh
+    input logic [NUM_BANKS*NH_BITS-1:0] s7_bank_nh,
+    input logic [NUM_BANKS-1:0] s7_rpt_valid,
+    input logic [NUM_BANKS*WAYS-1:0] s7_rpt_corr,
+    input logic [NUM_BANKS*WAYS-1:0] s7_rpt_unc,
+    input logic [7:0] s7_corr_count,
+    input logic [7:0] s7_unc_count
 );
 
   `include "wtn_defs.vh"
@@ -163,6 +168,26 @@ module wtn_search_chk #(
   ) && s7_bank_nh == $past(
       best_nh
   ));
+
+  // Error counts come only from banks with a valid report in the same cycle,
+  // so a reset leaves no count behind
+  logic [7:0] reported_corr;
+  logic [7:0] reported_unc;
+
+  always_comb begin
+    reported_corr = '0;
+    reported_unc  = '0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (s7_rpt_valid[bank]) begin
+        reported_corr += 8'($countones(s7_rpt_corr[bank*WAYS+:WAYS]));
+        reported_unc  += 8'($countones(s7_rpt_unc[bank*WAYS+:WAYS]));
+      end
+    end
+  end
+
+  a_error_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s7_corr_count == reported_corr && s7_unc_count == reported_unc);
 
 endmodule
 
@@ -423,7 +448,12 @@ bind wtn_cmp wtn_search_chk #(
     .s6_err       (s6_err_reg),
     .s7_bank_hit  (s7_bank_hit),
     .s7_bank_len  (s7_bank_len),
-    .s7_bank_nh   (s7_bank_nh)
+    .s7_bank_nh   (s7_bank_nh),
+    .s7_rpt_valid (s7_rpt_valid),
+    .s7_rpt_corr  (s7_rpt_corr),
+    .s7_rpt_unc   (s7_rpt_unc),
+    .s7_corr_count(s7_corr_count),
+    .s7_unc_count (s7_unc_count)
 );
 
 bind wtn_ovf wtn_search_ovf_chk #(
