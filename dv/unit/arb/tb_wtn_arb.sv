@@ -17,6 +17,7 @@ module tb_wtn_arb #(
   `include "wtn_defs.vh"
 
   localparam TEST_VRFS = (VRFS < 8) ? VRFS : 8;
+  localparam RESET_TRIALS = 20;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -224,6 +225,7 @@ module tb_wtn_arb #(
   int latency_checked = 0;
   int stalls = 0;
   int results_at_reset = 0;
+  int reset_trials = 0;
 
   task automatic fail(string what, int got, int want);
     errors++;
@@ -533,7 +535,7 @@ module tb_wtn_arb #(
     int phase_end;
     fork
       begin
-        repeat (CYCLES + VRFS + 2000) @(posedge clk);
+        repeat (CYCLES + VRFS + RESET_TRIALS * 10 + 2000) @(posedge clk);
         $fatal(1, "TEST FAILED: watchdog");
       end
     join_none
@@ -652,16 +654,43 @@ module tb_wtn_arb #(
     if (push_errs != exp_errs) fail("error strobes", push_errs, exp_errs);
     if (push_acl_hits != exp_acl_hits) fail("ACL hit strobes", push_acl_hits, exp_acl_hits);
     if (push_acl_errs != exp_acl_errs) fail("ACL error strobes", push_acl_errs, exp_acl_errs);
+
+    // Resets of one edge while scrub reads of an erroring entry fill cycles 3
+    // to 6. No default-table report may follow, because nothing was read
+    // after the reset.
+    for (int trial = 0; trial < RESET_TRIALS; trial++) begin
+      automatic int vrf = $urandom % TEST_VRFS;
+      @(negedge clk);
+      flip(0, vrf);
+      flip(1, vrf);
+      drive(-100);
+      s3_valid = 1'b1;
+      s3_op = MOP_READ_SETS;
+      s3_vrf = VRF_BITS'(vrf);
+      repeat (4) @(negedge clk);
+      rst_n = 1'b0;
+      s3_valid = 1'b0;
+      @(negedge clk);
+      rst_n = 1'b1;
+      for (int wait_cycle = 0; wait_cycle < 4; wait_cycle++) begin
+        if (def_rpt_valid !== 2'b00)
+          fail($sformatf("def report %0d cycles after a reset of one edge", wait_cycle),
+               int'(def_rpt_valid), 0);
+        @(negedge clk);
+      end
+      reset_trials++;
+    end
     $display(
         "results %0d, default hits %0d, overflow wins %0d, ties %0d, reports %0d, latency %0d, stalls %0d, errors %0d",
         results, default_hits, ovf_wins, ties, reports, latency_checked, stalls, errors);
+    $display("one-edge resets %0d", reset_trials);
     $display(
         "ACL: hits %0d, bank ties %0d, overflow ties %0d, overflow wins over a bank %0d, forced misses %0d, priority-0 hits %0d, errors %0d",
         exp_acl_hits, acl_ties, acl_ovf_ties, acl_ovf_wins, acl_forced, acl_zero_prio, exp_acl_errs);
     if (errors == 0 && results > 1000 && default_hits > 50 && ties > 100 && reports > 20 &&
         stalls > 100 && exp_acl_hits > 1000 && acl_ovf_ties > 50 && acl_ovf_wins > 50 &&
         acl_forced > 50 && acl_zero_prio > 10 && exp_acl_errs > 50 &&
-        (NUM_BANKS < 2 || acl_ties > 100))
+        reset_trials == RESET_TRIALS && (NUM_BANKS < 2 || acl_ties > 100))
       $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;

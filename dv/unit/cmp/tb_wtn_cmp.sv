@@ -23,7 +23,8 @@ module tb_wtn_cmp #(
   import wtn_acl_pkg::*;
 
   localparam SLOTS = NUM_BANKS * WAYS;
-  localparam WATCHDOG = EPOCHS * (VECTORS + 20) + 1000;
+  localparam RESET_TRIALS = 40;
+  localparam WATCHDOG = EPOCHS * (VECTORS + 20) + RESET_TRIALS * 8 + 1000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -189,6 +190,7 @@ module tb_wtn_cmp #(
   int acl_hits = 0;
   int route_error_only = 0;
   int acl_error_only = 0;
+  int reset_trials = 0;
 
   // Class configuration in the model
   int cls_enabled[NUM_CLASSES];
@@ -1101,6 +1103,29 @@ module tb_wtn_cmp #(
     if (errors <= 20) $error("%s bank/slot %0d: got %0h, expected %0h", what, bank, got, want);
   endtask
 
+  // A slot read with an error in every slot of every bank
+  task automatic error_slot();
+    expect_t unused;
+    random_slot(unused);
+    s5_valid = 1'b1;
+    s5_read  = '1;
+    for (int s = 0; s < SLOTS; s++) flips[s] = 1 + int'($urandom % 2);
+    #1;
+    drive_rows(unused);
+  endtask
+
+  // Nothing may leave stage 7 after a reset, whatever stage 6 held at its edge
+  task automatic check_reset_quiet(string when);
+    if (s7_rpt_valid !== '0) fail({"rpt_valid ", when}, 0, int'(s7_rpt_valid), 0);
+    if (s7_corr_count !== 8'd0) fail({"corr count ", when}, 0, int'(s7_corr_count), 0);
+    if (s7_unc_count !== 8'd0) fail({"unc count ", when}, 0, int'(s7_unc_count), 0);
+    if (s7_error !== 1'b0) fail({"error ", when}, 0, int'(s7_error), 0);
+    if (s7_acl_error !== 1'b0) fail({"acl error ", when}, 0, int'(s7_acl_error), 0);
+    if (s7_bank_hit !== '0) fail({"bank hit ", when}, 0, int'(s7_bank_hit), 0);
+    if (s7_acl_bank_hit !== '0) fail({"acl hit ", when}, 0, int'(s7_acl_bank_hit), 0);
+    if (s7_mrsp_read !== '0) fail({"mrsp read ", when}, 0, int'(s7_mrsp_read), 0);
+  endtask
+
   task automatic check_outputs(expect_t exp);
     checks++;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -1214,9 +1239,26 @@ module tb_wtn_cmp #(
       end
     end
 
+    // Resets of one edge with erroring reads in cycles 5 and 6
+    for (int trial = 0; trial < RESET_TRIALS; trial++) begin
+      @(negedge clk);
+      error_slot();
+      @(negedge clk);
+      rst_n = 1'b0;
+      error_slot();
+      @(negedge clk);
+      rst_n = 1'b1;
+      s5_valid = 1'b0;
+      check_reset_quiet("after the reset edge");
+      @(negedge clk);
+      check_reset_quiet("one cycle after reset");
+      reset_trials++;
+    end
+
     $display(
         "checks %0d, bank hits %0d, exact flags %0d, hidden matches %0d, syndromes %0d, errors %0d",
         checks, bank_hits, exact_hits, hidden_hits, syndrome_checks, errors);
+    $display("one-edge resets %0d", reset_trials);
     $display("rule hits %0d, identity flags %0d, route matches kept out of ACL banks %0d", acl_hits,
              identity_flags, route_off_matches);
     $display("slots with only a route error %0d, with only an ACL error %0d", route_error_only,
@@ -1224,7 +1266,8 @@ module tb_wtn_cmp #(
     bench.report();
     if (errors == 0 && bank_hits > 100 && exact_hits > 10 && syndrome_checks > 100 &&
         acl_hits > 200 && identity_flags > 50 && route_off_matches > 20 &&
-        route_error_only > 20 && acl_error_only > 20 && bench.shortfalls(10) == 0)
+        route_error_only > 20 && acl_error_only > 20 && reset_trials == RESET_TRIALS &&
+        bench.shortfalls(10) == 0)
       $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
