@@ -179,13 +179,15 @@ module wtn_acl_ovf_chk #(
         best_prio = word[PRIO_LSB+:PRIORITY_BITS];
       end
 
-      // The slot of the cycle before against what it left in the entry
-      untouched_ok[e] <= !sampled || touched_last[e] || word == last;
-      write_ok[e] <= !sampled || !written_last[e] || word == slot_last;
-      update_ok[e] <= !sampled || !rewritten_last[e] ||
+      // The slot of the cycle before against what it left in the entry. A
+      // reset edge passes every check, because after a reset of one edge the
+      // flags it would use still hold what was there before it.
+      untouched_ok[e] <= !rst_n || !sampled || touched_last[e] || word == last;
+      write_ok[e] <= !rst_n || !sampled || !written_last[e] || word == slot_last;
+      update_ok[e] <= !rst_n || !sampled || !rewritten_last[e] ||
           (word[VALID_BIT] && word[DATA_BITS-1:KEY_LSB] == last[DATA_BITS-1:KEY_LSB] &&
            word[KEY_LSB-1:0] == slot_last[KEY_LSB-1:0]);
-      empty_ok[e] <= !sampled || !emptied_last[e] ||
+      empty_ok[e] <= !rst_n || !sampled || !emptied_last[e] ||
           (!word[VALID_BIT] && word[DATA_BITS-1:0] == last[DATA_BITS-1:0]);
 
       written_last[e] <= write_op && int'(s3_acl_idx) == e;
