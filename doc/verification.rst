@@ -168,6 +168,23 @@ top_corner   Expansion onto more-specific routes and its deletion, one prefix
              /4 whose second copy finds its row full with the overflow store
              full must complete FULL while 300 searches of the first copy's
              block see no /4 hit and its row ends unchanged.
+top_copies   A route with copies that WRITE_SLOT stores beside its own entry:
+             a second entry in a free position of the same row, one in its
+             candidate row of another bank of the class, and both. The entry
+             is found by READ_SLOT over its candidate rows and each copy is
+             written with the same words and another next hop. After MODIFY
+             every copy must read back with the new next hop, and after
+             DELETE every copy must read back empty, a search accepted after
+             the completion must return the VRF's default (IPv4, two-way) or
+             a miss (four-way), and CLASS_OCC and a backdoor count must equal
+             the valid slots that WRITE_SLOT and the commands leave. The
+             words are built from the slot format. Full size: IPv4 in a
+             class [16,32] with P = 24 on three banks, two-way IPv6 in the
+             other way pair and in another bank, four-way IPv6 in another
+             bank. Reduced size: IPv4 in a class [5,8] with P = 5 on both
+             banks, and two-way IPv6 in the other bank only, since it fills
+             its set. CI runs the reduced size and ``make regress`` the full
+             size.
 top_ecc      Use case 4. Single-bit flips in slots holding IPv4 and IPv6
              routes, alone and several at once across banks, and in both
              default tables, each repaired within 4,096 cycles with the flag
@@ -303,7 +320,7 @@ flush time                  interface    stated bound     top_hard_flush (``make
 grant wait per agent        interface    stated bound     sched (``make test``)
 scrub pass time             interface    rate x sets      top_flood_scrub (``make regress``),
                                                           top_flood_scrub_long (``make flood``)
-occupancy counters          use case 5   equal            top_mgmt (``make test``)
+occupancy counters          use case 5   equal            top_mgmt, top_copies (``make test``)
 =========================== ============ ================ ==============================================
 
 ``make regress`` runs the full-size churn with 2,000 operations and the fills
