@@ -30,5 +30,6 @@ module tb_top_tests;
   top_stuck u_stuck ();
   top_acl u_acl ();
   top_acl_path u_acl_path ();
+  top_checkers u_checkers ();
 
 endmodule
