@@ -328,7 +328,7 @@ module wtn_leak_chk #(
                 if (committed[key] == 0) committed.delete(key);
               end
               OP_FLUSH_VRF: begin
-                key_t gone[$];
+                automatic key_t gone[$];
                 foreach (committed[stored]) begin
                   if (stored[KEY_BITS-2-:VRF_BITS] == done.vrf) gone.push_back(stored);
                 end
