@@ -261,8 +261,10 @@ module wtn_walk_chk #(
         if (mrsp_op == MOP_READ_MOVE) move_pending <= 1'b0;
       end
 
-      // Cycle 3 of the insert's own operations
-      if (ins3_valid && ins3_op == MOP_READ_KEY) begin
+      // Cycle 3 of the insert's own operations. A route copy starts with
+      // READ_KEY and an ACL_INSERT with ACL_KEY, and neither may see the
+      // victims or rows of an earlier command.
+      if (ins3_valid && (ins3_op == MOP_READ_KEY || ins3_op == MOP_ACL_KEY)) begin
         shadow.delete();
         victims <= 0;
       end
