@@ -271,6 +271,27 @@ top_reset    Reset with searches, commands and stalled outputs in flight, and
              in the first cycle after reset, and a search and a command
              offered from that cycle and accepted in the first cycle after
              the init sweep.
+top_checkers Legal command sequences run one command at a time with the
+             checkers bound. ``top_checkers_flush`` inserts a route, flushes
+             its VRF, inserts the neighbouring block (a prefix that differs
+             only in the index field, so the leak checker gives it the same
+             key), flushes the last VRF and modifies the new route.
+             ``top_checkers_reflush`` inserts the first route again instead.
+             ``top_checkers_acl_walk_reduced`` has an IPv4 class on one bank
+             and an IPv6 ACL class on the other, and runs route inserts that
+             walk, a MODIFY of a route the last walk moved and then an
+             ACL_INSERT that moves nothing. Every status must be the one the
+             specification gives, and every search is checked. At the end the
+             route rows (all of the class at the reduced size, the candidate
+             rows of the routes at full size), every overflow entry and every
+             ACL set are read back with READ_SLOT and decoded. They must hold
+             exactly the committed routes with their next hops, each with all
+             its copies or one overflow entry, and the committed rules, each
+             in one of its candidate sets, with ACL_OVF_COUNT equal to the
+             rules held in no set. CI runs the three at the reduced size, and
+             ``make regress`` runs the two flush cases at full size. The ACL
+             case has no full-size run, because its route class's P of 5 is
+             below SET_BITS there.
 top_acl      ACL classification: the random test, its directed, checker,
              overflow, flip and reset cases, and top_acl_path, each at both
              sizes (see ACL classification).
