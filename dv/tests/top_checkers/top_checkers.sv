@@ -17,16 +17,18 @@ module top_checkers;
   key_t sent_keys[$];
   acl_key_t sent_rules[$];
 
+`ifdef WTN_REDUCED
+  function automatic addr_t r8(int value);
+    return addr_t'(value) << (ADDR_BITS - 8);
+  endfunction
+`else
   function automatic addr_t v4(int a, int b, int c, int d);
     addr_t addr;
     addr = '0;
     addr[ADDR_BITS-1-:32] = {8'(a), 8'(b), 8'(c), 8'(d)};
     return addr;
   endfunction
-
-  function automatic addr_t r8(int value);
-    return addr_t'(value) << (ADDR_BITS - 8);
-  endfunction
+`endif
 
   task automatic expect_status(string what, int status);
     cpl_t cpl;
@@ -337,6 +339,7 @@ module top_checkers;
              tb_top_tests.h.cycle, found.num(), missing);
   endtask
 
+`ifdef WTN_REDUCED
   task automatic acl_after_walk();
     localparam int V4_CLASS = 2;
     acl_key_t first_rule, second_rule;
@@ -373,6 +376,7 @@ module top_checkers;
     audit_routes(V4_CLASS);
     audit_rules();
   endtask
+`endif
 
   initial if ($test$plusargs("top_checkers")) begin
     string name;
