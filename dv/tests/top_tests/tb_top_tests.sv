@@ -31,5 +31,6 @@ module tb_top_tests;
   top_acl u_acl ();
   top_acl_path u_acl_path ();
   top_copies u_copies ();
+  top_checkers u_checkers ();
 
 endmodule
