@@ -287,7 +287,32 @@ top_reset    Reset with searches, commands and stalled outputs in flight, and
              low during reset, no stale result or completion, an s_axil read
              in the first cycle after reset, and a search and a command
              offered from that cycle and accepted in the first cycle after
-             the init sweep.
+             the init sweep. ``top_reset_edge`` holds ``rst_n`` low for
+             exactly one rising edge of ``clk``. At power-up from random
+             state it drives no search and no command, polls STATUS until
+             init_done reads 1, waits 20 cycles and reads every register
+             against its reset value: every COUNTER, IRQ_STATUS, FAULT_STAT,
+             FAULT_HEAD, CTRL, STATUS (0x3), the class, owner, ACL and range
+             registers, with ``irq`` low. Then eight rounds (four at full
+             size) load routes and give a slot of every route-bank row a
+             single-bit error, empty IPv4 slots and empty default entries a
+             double-bit error and the default entries that hold a route a
+             single-bit error. Once COUNTER CORRECTED has moved, the
+             one-edge reset comes under saturating searches, deletes and
+             modifies, so that reads with errors are in flight. In alternate
+             rounds every input stays idle after it and the registers are
+             read as at power-up. In the others a search, a command and a
+             STATUS read are offered in the first cycle after the reset. The
+             read must be accepted within 8 cycles and show init_done 0, and
+             the search and the command must both be accepted in cycle
+             max(2^SET_BITS, 2^VRF_BITS) + 5, the first cycle with ``rst_n``
+             high being cycle 0. The counters must then equal the
+             testbench's own counts of those transfers, with MAINT_CMD 0
+             because the command completes DISABLED without running. Every
+             seed is a power-up state of its own, so the power-up case also
+             runs alone on seeds 2 to 16
+             (``top_reset_edge_power_reduced_seed<n>`` in ``make test``,
+             ``top_reset_edge_power_seed<n>`` in ``make regress``).
 top_checkers Legal command sequences run one command at a time with the
              checkers bound. ``top_checkers_flush`` inserts a route, flushes
              its VRF, inserts the neighbouring block (a prefix that differs

@@ -85,7 +85,7 @@ module top_reset;
     tb_top_tests.h.wait_cmds();
   endtask
 
-  initial if ($test$plusargs("top_reset")) begin
+  initial if ($test$plusargs("top_reset") && !$test$plusargs("top_reset_edge")) begin
     tb_top_tests.h.max_cycles = 1_500_000;
     tb_top_tests.h.search_vrf_max = 3;
     tb_top_tests.h.search_v6_pct = 25;
@@ -134,6 +134,375 @@ module top_reset;
     load(100);
     tb_top_tests.h.search_rate = 100;
     repeat (2000) @(posedge tb_top_tests.h.clk);
+    tb_top_tests.h.finish();
+  end
+
+  // One-edge resets
+
+  // The init sweep covers every set and every default-table row. Counting
+  // the first cycle with rst_n high as cycle 0, s_search_ready and
+  // s_cmd_tready rise in cycle INIT_CYCLES + 5.
+  localparam int INIT_CYCLES = SETS > VRFS ? SETS : VRFS;
+  localparam int FIRST_READY = INIT_CYCLES + 5;
+
+  // A scrub pass ends with the read of the last set, so none can end sooner
+  localparam int FIRST_PASS = (SETS - 1) * SCRUB_RATE_RESET;
+
+  // Routes at or above P of their class, so that no route expands and most
+  // rows keep an empty slot for a double-bit error
+`ifdef WTN_REDUCED
+  localparam int EDGE_ROUNDS = 8;
+  localparam int EDGE_LOAD = 6;
+  localparam int EDGE_V4_MIN = 5;
+  localparam int EDGE_V6_MIN = 4;
+`else
+  localparam int EDGE_ROUNDS = 4;
+  localparam int EDGE_LOAD = 150;
+  localparam int EDGE_V4_MIN = 24;
+  localparam int EDGE_V6_MIN = 32;
+`endif
+
+  int edge_release;
+  int low_edges = 0;
+  int edge_resets = 0;
+  int registers_checked = 0;
+
+  always @(posedge tb_top_tests.h.clk) if (!tb_top_tests.h.rst_n) low_edges++;
+
+  function automatic string counter_name(int n);
+    case (n)
+      CNT_SEARCHES: return "SEARCHES";
+      CNT_HITS: return "HITS";
+      CNT_ERR_RESULTS: return "ERR_RESULTS";
+      CNT_MAINT_CMD: return "MAINT_CMD";
+      CNT_CORRECTED: return "CORRECTED";
+      CNT_UNCORR: return "UNCORRECTABLE";
+      CNT_DROPPED: return "DROPPED";
+      CNT_SCRUB_PASS: return "SCRUB_PASSES";
+      CNT_REPAIRS: return "REPAIRS";
+      CNT_STUCK: return "STUCK";
+      CNT_ACL_HITS: return "ACL_HITS";
+      CNT_ACL_ERR_RESULTS: return "ACL_ERR_RESULTS";
+      default: return $sformatf("CMD_%0d", n - CNT_CMD_STATUS);
+    endcase
+  endfunction
+
+  task automatic expect_register(string phase, string name, logic [11:0] addr,
+                                 logic [31:0] value);
+    logic [31:0] data;
+    tb_top_tests.h.read_ok(addr, data);
+    registers_checked++;
+    if (data != value)
+      tb_top_tests.h.fail($sformatf("%s: %s (%03h) reads %0d (%08h), expected %0d (%08h)", phase,
+                                    name, addr, data, data, value, value));
+  endtask
+
+  task automatic expect_counter(string phase, int n, int value);
+    if (n == CNT_SCRUB_PASS && tb_top_tests.h.cycle - edge_release >= FIRST_PASS - 16)
+      tb_top_tests.h.fail($sformatf("%s: SCRUB_PASSES read %0d cycles after reset, too late to expect 0",
+                                    phase, tb_top_tests.h.cycle - edge_release));
+    expect_register(phase, $sformatf("COUNTER %0d %s", n, counter_name(n)), REG_CNT_BASE + 12'(4 * n),
+                    value);
+  endtask
+
+  // Every register against its reset value; counts holds the counters that
+  // the accesses since the reset should have made
+  task automatic check_reset_state(string phase, int counts[NUM_COUNTERS_ACL]);
+    logic [31:0] corrected, uncorrectable;
+    tb_top_tests.h.read_ok(REG_CNT_BASE + 12'(4 * CNT_CORRECTED), corrected);
+    tb_top_tests.h.read_ok(REG_CNT_BASE + 12'(4 * CNT_UNCORR), uncorrectable);
+    $display("[%0d] %s: CORRECTED %0d, UNCORRECTABLE %0d, %0d cycles after the reset edge",
+             tb_top_tests.h.cycle, phase, corrected, uncorrectable,
+             tb_top_tests.h.cycle - edge_release);
+    expect_counter(phase, CNT_SCRUB_PASS, counts[CNT_SCRUB_PASS]);
+    for (int n = 0; n < NUM_COUNTERS_ACL; n++)
+      if (n != CNT_SCRUB_PASS) expect_counter(phase, n, counts[n]);
+    expect_register(phase, "IRQ_STATUS", REG_IRQ_STATUS, 0);
+    expect_register(phase, "FAULT_STAT", REG_FAULT_STAT, 0);
+    expect_register(phase, "FAULT_HEAD", REG_FAULT_HEAD, 0);
+    expect_register(phase, "CTRL", REG_CTRL, 0);
+    expect_register(phase, "STATUS", REG_STATUS, 32'h3);
+    expect_register(phase, "IRQ_ENABLE", REG_IRQ_ENABLE, 0);
+    expect_register(phase, "SCRUB_RATE", REG_SCRUB_RATE, SCRUB_RATE_RESET);
+    expect_register(phase, "DEF_ADDR", REG_DEF_ADDR, 0);
+    expect_register(phase, "DEF_DATA", REG_DEF_DATA, 0);
+    expect_register(phase, "DEF_STATUS", REG_DEF_STATUS, 0);
+    expect_register(phase, "OVF_COUNT", REG_OVF_COUNT, 0);
+    expect_register(phase, "ACL_OVF_COUNT", REG_ACL_OVF_COUNT, 0);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      expect_register(phase, $sformatf("CLASS_CFG %0d", c),
+                      REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c), 0);
+      expect_register(phase, $sformatf("CLASS_OCC %0d", c),
+                      REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + 4), 0);
+    end
+    for (int c = 0; c < NUM_ACL_CLASSES; c++) begin
+      expect_register(phase, $sformatf("ACL_CFG %0d", c),
+                      REG_ACL_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + REG_ACL_CFG_OFF), 0);
+      expect_register(phase, $sformatf("ACL_OCC %0d", c),
+                      REG_ACL_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + REG_ACL_OCC_OFF), 0);
+      expect_register(phase, $sformatf("ACL_LEN %0d", c),
+                      REG_ACL_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + REG_ACL_LEN_OFF), 0);
+    end
+    for (int b = 0; b < NUM_BANKS; b++)
+      expect_register(phase, $sformatf("BANK_OWNER %0d", b), REG_OWNER_BASE + 12'(4 * b), 0);
+    for (int n = 0; n < RANGE_CHECKERS; n++) begin
+      expect_register(phase, $sformatf("SRC_RANGE %0d", n), REG_SRC_RANGE_BASE + 12'(4 * n),
+                      32'h0000_ffff);
+      expect_register(phase, $sformatf("DST_RANGE %0d", n), REG_DST_RANGE_BASE + 12'(4 * n),
+                      32'h0000_ffff);
+    end
+    if (tb_top_tests.h.irq) tb_top_tests.h.fail($sformatf("%s: irq high after reset", phase));
+  endtask
+
+  // Single-bit errors in a slot of every row of the route banks and in the
+  // default entries that hold a route, double-bit errors in empty slots of
+  // IPv4 banks and in empty default entries, so that every search in flight
+  // reads errors of both kinds
+  task automatic inject_errors();
+    int single, double;
+    single = 0;
+    double = 0;
+    @(negedge tb_top_tests.h.clk);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (tb_top_tests.h.bank_owner[b] < 0) continue;
+      for (int set = 0; set < SETS; set++) begin
+        bit [ROW_BITS-1:0] row;
+        int way, first;
+        tb_top_tests.h.bd_read_row(b, set, row);
+        way = $urandom_range(WAYS - 1);
+        for (int w = 0; w < WAYS; w++) begin
+          int other;
+          other = (way + 1 + w) % WAYS;
+          if (tb_top_tests.h.bank_owner[b] < FAMILY_CLASSES && other != way &&
+              !row[other*SLOT_BITS+SLOT_VALID_BIT]) begin
+            first = $urandom_range(SLOT_BITS - 1);
+            row[other*SLOT_BITS+first] ^= 1'b1;
+            row[other*SLOT_BITS+(first+1+$urandom_range(SLOT_BITS-2))%SLOT_BITS] ^= 1'b1;
+            double++;
+            break;
+          end
+        end
+        row[way*SLOT_BITS+$urandom_range(SLOT_BITS-1)] ^= 1'b1;
+        single++;
+        tb_top_tests.h.bd_write_row(b, set, row);
+      end
+    end
+    for (int vrf = 0; vrf <= tb_top_tests.h.search_vrf_max; vrf++)
+      for (int family = 0; family < 2; family++) begin
+        bit [DEF_BITS-1:0] entry;
+        int first;
+        tb_top_tests.h.bd_read_def(family, vrf, entry);
+        first = $urandom_range(DEF_BITS - 1);
+        entry[first] ^= 1'b1;
+        if (tb_top_tests.h.model.present(make_key(family, vrf, 0, '0))) single++;
+        else begin
+          entry[(first+1+$urandom_range(DEF_BITS-2))%DEF_BITS] ^= 1'b1;
+          double++;
+        end
+        tb_top_tests.h.bd_write_def(family, vrf, entry);
+      end
+    $display("[%0d] injected %0d single-bit and %0d double-bit errors", tb_top_tests.h.cycle, single,
+             double);
+  endtask
+
+  // Hold rst_n low for one rising edge, then offer a search, a command and a
+  // STATUS read in the first cycle after it, or leave every input idle
+  task automatic edge_reset(bit access);
+    int edges_before;
+    edges_before = low_edges;
+    tb_top_tests.h.reset_dut(1);
+
+    // reset_dut releases rst_n at a falling edge, where the drivers still
+    // see it low, so the first-cycle transfers are set up just after that
+    #1;
+    edge_release = tb_top_tests.h.cycle;
+    edge_resets++;
+    if (low_edges - edges_before != 1)
+      tb_top_tests.h.fail($sformatf("reset held for %0d rising edges, not one", low_edges - edges_before));
+    tb_top_tests.h.search_rate = 0;
+    tb_top_tests.h.ecc_mode = 0;
+    tb_top_tests.h.model.rows_known = 1;
+    tb_top_tests.h.search_taken = 0;
+    tb_top_tests.h.s_search_valid = 0;
+    tb_top_tests.h.s_cmd_tvalid = 0;
+    if (access) begin
+      cmd_t cmd;
+      tb_top_tests.h.s_search_valid = 1;
+      tb_top_tests.h.s_search_family = 0;
+      tb_top_tests.h.s_search_vrf = 0;
+      tb_top_tests.h.s_search_addr = random_addr(0);
+      tb_top_tests.h.s_search_tag = 16'(tb_top_tests.h.search_tag++);
+      tb_top_tests.h.s_search_src_addr = 0;
+      tb_top_tests.h.s_search_proto = 0;
+      tb_top_tests.h.s_search_sport = 0;
+      tb_top_tests.h.s_search_dport = 0;
+      tb_top_tests.h.s_search_l4_valid = 0;
+      tb_top_tests.h.s_search_acl_id = 0;
+      cmd = route_cmd(OP_INSERT, 0, 1, V4_BITS / 2, random_addr(0), 3, tb_top_tests.h.next_tag());
+      tb_top_tests.h.cmd_current = cmd;
+      tb_top_tests.h.cmd_beat = 0;
+      tb_top_tests.h.cmd_busy = 1;
+      tb_top_tests.h.cmd_taken = 0;
+      tb_top_tests.h.s_cmd_tvalid = 1;
+      tb_top_tests.h.s_cmd_tdata = cmd.beats[0];
+      tb_top_tests.h.s_cmd_tlast = cmd.lasts[0];
+      tb_top_tests.h.axil_lock = 1;
+      tb_top_tests.h.s_axil_arvalid = 1;
+      tb_top_tests.h.s_axil_araddr = REG_STATUS;
+      tb_top_tests.h.s_axil_rready = 1;
+    end
+  endtask
+
+  // The transfers offered in the first cycle after the reset: s_axil is
+  // served at once, s_search and s_cmd only once the init sweep has ended
+  task automatic first_cycle_transfers();
+    int search_at, cmd_at, read_at;
+    logic [31:0] status;
+    logic [1:0] resp;
+    search_at = -1;
+    cmd_at = -1;
+    read_at = -1;
+    fork
+      begin
+        do @(posedge tb_top_tests.h.clk);
+        while (!tb_top_tests.h.s_axil_arready && tb_top_tests.h.cycle - edge_release < 2000);
+        read_at = tb_top_tests.h.cycle;
+        tb_top_tests.h.s_axil_arvalid <= 0;
+        while (!tb_top_tests.h.s_axil_rvalid && tb_top_tests.h.cycle - edge_release < 2000)
+          @(posedge tb_top_tests.h.clk);
+        status = tb_top_tests.h.s_axil_rdata;
+        resp = tb_top_tests.h.s_axil_rresp;
+        @(negedge tb_top_tests.h.clk);
+        tb_top_tests.h.s_axil_rready <= 0;
+        tb_top_tests.h.axil_lock = 0;
+      end
+      begin
+        while ((search_at < 0 || cmd_at < 0) && tb_top_tests.h.cycle - edge_release < FIRST_READY + 2000)
+        begin
+          @(posedge tb_top_tests.h.clk);
+          if (search_at < 0 && tb_top_tests.h.s_search_valid && tb_top_tests.h.s_search_ready)
+            search_at = tb_top_tests.h.cycle;
+          if (cmd_at < 0 && tb_top_tests.h.s_cmd_tvalid && tb_top_tests.h.s_cmd_tready)
+            cmd_at = tb_top_tests.h.cycle;
+        end
+      end
+    join
+    $display("[%0d] first-cycle transfers: STATUS read accepted %0d, search %0d and command %0d cycles after release",
+             tb_top_tests.h.cycle, read_at - edge_release, search_at - edge_release,
+             cmd_at - edge_release);
+    if (read_at - edge_release > 8 || resp != 2'b00)
+      tb_top_tests.h.fail($sformatf("STATUS read in the first cycle after reset: accepted after %0d cycles, resp %0d",
+                                    read_at - edge_release, resp));
+    else if (read_at - edge_release < FIRST_READY - 1 && status[0])
+      tb_top_tests.h.fail($sformatf("STATUS %08h read %0d cycles after reset shows init_done before the sweep could end",
+                                    status, read_at - edge_release));
+    if (search_at - edge_release != FIRST_READY || cmd_at - edge_release != FIRST_READY)
+      tb_top_tests.h.fail($sformatf("search accepted in cycle %0d and command in cycle %0d after reset, expected both in cycle %0d",
+                                    search_at - edge_release, cmd_at - edge_release, FIRST_READY));
+  endtask
+
+  // DELETE or MODIFY of a committed route. Inserts are left out while slots
+  // hold double-bit errors, because the model cannot tell which rows have room.
+  task automatic edge_update();
+    key_t key;
+    if (tb_top_tests.h.model.route_list.size() == 0) return;
+    key = tb_top_tests.h.model.random_route();
+    if (key_len(key) != 0 && $urandom_range(1))
+      tb_top_tests.h.delete_route(key_family(key), key_vrf(key), key_len(key), key_addr(key));
+    else tb_top_tests.h.modify(key_family(key), key_vrf(key), key_len(key), key_addr(key), $urandom);
+  endtask
+
+  // Routes of the rounds, with defaults in VRF 0 only
+  task automatic edge_load(int count);
+    tb_top_tests.h.insert(0, 0, 0, '0, 10);
+    tb_top_tests.h.insert(1, 0, 0, '0, 11);
+    for (int i = 0; i < count; i++) begin
+      tb_top_tests.h.insert(0, $urandom_range(3), $urandom_range(EDGE_V4_MIN, V4_BITS),
+                            random_addr(0), $urandom);
+      if (i % 4 == 0)
+        tb_top_tests.h.insert(1, $urandom_range(3), $urandom_range(EDGE_V6_MIN, V6_MAX),
+                              random_addr(1), $urandom);
+      if (tb_top_tests.h.cmd_queue.size() > 8) tb_top_tests.h.wait_cmds();
+    end
+    tb_top_tests.h.wait_cmds();
+  endtask
+
+  initial if ($test$plusargs("top_reset_edge")) begin
+    int zero[NUM_COUNTERS_ACL];
+    string which;
+    which = "all";
+    void'($value$plusargs("CASE=%s", which));
+    foreach (zero[n]) zero[n] = 0;
+    tb_top_tests.h.max_cycles = 2_000_000;
+    tb_top_tests.h.search_vrf_max = 3;
+    tb_top_tests.h.search_v6_pct = 25;
+
+    // Power-up: rst_n starts low and is released after the first rising edge
+    @(posedge tb_top_tests.h.clk);
+    @(negedge tb_top_tests.h.clk);
+    tb_top_tests.h.rst_n <= 1;
+    #1;
+    edge_release = tb_top_tests.h.cycle;
+    edge_resets++;
+    if (low_edges != 1)
+      tb_top_tests.h.fail($sformatf("power-up reset held for %0d rising edges, not one", low_edges));
+    tb_top_tests.h.wait_init();
+    repeat (20) @(posedge tb_top_tests.h.clk);
+    check_reset_state("power-up", zero);
+
+    // Resets in mid-traffic with errors in flight, alternately with every
+    // input idle after them and with transfers in the first cycle after them
+    if (which != "power")
+      for (int round = 0; round < EDGE_ROUNDS; round++) begin
+        logic [31:0] corrected;
+        int counts[NUM_COUNTERS_ACL];
+        int searches, hits, errors;
+        int statuses[NUM_STATUS];
+        bit access;
+        string phase;
+        access = round % 2;
+        phase = $sformatf("round %0d, idle inputs", round);
+        if (access) phase = $sformatf("round %0d, first-cycle transfers", round);
+        layout();
+        tb_top_tests.h.configure();
+        tb_top_tests.h.search_rate = 60;
+        edge_load(EDGE_LOAD);
+        tb_top_tests.h.ecc_mode = 1;
+        tb_top_tests.h.model.rows_known = 0;
+        tb_top_tests.h.search_rate = 100;
+        tb_top_tests.h.search_hit_pct = 80;
+        tb_top_tests.h.result_ready_pct = round % 3 == 2 ? 60 : 100;
+        repeat (RESULT_LATENCY + 4) @(posedge tb_top_tests.h.clk);
+        inject_errors();
+        for (int i = 0; i < 8; i++) edge_update();
+        repeat (RESULT_LATENCY * 2) @(posedge tb_top_tests.h.clk);
+        tb_top_tests.h.read_counter(CNT_CORRECTED, corrected);
+        if (corrected == 0)
+          tb_top_tests.h.fail($sformatf("%s: no corrected read before the reset", phase));
+        repeat ($urandom_range(20)) @(posedge tb_top_tests.h.clk);
+        edge_reset(access);
+        tb_top_tests.h.result_ready_pct = 100;
+        searches = tb_top_tests.h.searches_accepted;
+        hits = tb_top_tests.h.hits_seen;
+        errors = tb_top_tests.h.errors_seen;
+        statuses = tb_top_tests.h.status_count;
+        if (access) first_cycle_transfers();
+        tb_top_tests.h.wait_init();
+        tb_top_tests.h.quiesce();
+        repeat (20) @(posedge tb_top_tests.h.clk);
+
+        // A command decided while the engine is disabled does not run, so
+        // it takes no maintenance cycle
+        counts = zero;
+        counts[CNT_SEARCHES] = tb_top_tests.h.searches_accepted - searches;
+        counts[CNT_HITS] = tb_top_tests.h.hits_seen - hits;
+        counts[CNT_ERR_RESULTS] = tb_top_tests.h.errors_seen - errors;
+        for (int s = 0; s < NUM_STATUS; s++)
+          counts[CNT_CMD_STATUS+s] = tb_top_tests.h.status_count[s] - statuses[s];
+        check_reset_state(phase, counts);
+      end
+    $display("one-edge resets %0d, registers checked against their reset values %0d", edge_resets,
+             registers_checked);
     tb_top_tests.h.finish();
   end
 endmodule
