@@ -10,7 +10,9 @@ found later in the dense-fill results and in the known-issues list, fixed in
 the same way, and R17 to R20 come from a review of disabled searches and of
 slots with stuck bits. DR9 comes from a review of the stuck-slot rule that
 now fixes R20. R21 is a fault of the gate-level simulation and R22 a fault of
-the layout constraints, found when make gatesim and make pnr failed. Each row
+the layout constraints, found when make gatesim and make pnr failed. R30 to
+R32 are faults of the RTL and of the layout constraints found by a later
+review of the sign-off. Each row
 gives the failing case, its severity, the fix now in the specification, and
 the test or run that covers it.
 
@@ -153,6 +155,22 @@ R29       Flip bit b of slot (bank 3, set s, way 1) under         high     a rem
           second flip was taken for a stuck bit: a STUCK entry,            write is a fresh flip and one within 3,584    top_flood_scrub on
           no repair, and the error flag on every later search              cycles a repeat; the stuck list itself does   three seeds, make
           of the row, against the 4,096-cycle figure.                      not expire                                    flood, top_stuck
+R30       Hold rst_n low for one clock edge after power-up, then  medium   the stage-7 error counts of wtn_cmp are reset top_reset_edge and
+          poll STATUS until init_done. COUNTER CORRECTED and               with the report valid, and wtn_arb reports a  top_reset_edge_reduced
+          UNCORRECTABLE read 9 and 19, although no slot was                default-table error only for a table read in  (one-edge resets at
+          read: the counts of wtn_cmp stage 7 had no reset and             stage 6; every other amount and event that    power-up and in
+          held stage-6 flags from before the edge, which wtn_csr           reaches a counter, IRQ_STATUS, the fault      mid-traffic), cmp and
+          added in the first cycle after it.                               queue or a repair queue has a reset valid     arb (unit)
+R31       INSERT a /26, then WRITE_SLOT a second copy of its      high     the picker hands the delete engine the mask   top_copies and
+          entry into a free way of the same row. MODIFY left the           of every way whose exact flag is set, and     top_copies_reduced,
+          second copy's next hop as it was, and DELETE left it             the one row write clears or rewrites every    engines and
+          valid, so a later search hit the deleted route.                  flagged entry                                 engines_full
+R32       make pnr timed every unit port with a maximum delay of  medium   boundary budgets: a driver's maximum output   make budgets, make pnr
+          a fifth of the period on each side. A path between two           delay and the receiver's maximum input delay
+          units could use 2,500 ps in each layout, 5,000 ps in             add up to the period plus a margin for the
+          all, and no output hold check could fail.                        wire and glue, by port class; outputs hold
+                                                                           25 ps past the edge and inputs are taken to
+                                                                           hold that long
 ========= ======================================================= ======== ============================================= ======================
 
 ACL classification

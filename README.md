@@ -9,8 +9,8 @@ slots in parallel and picks the longest matching length, so it takes the same
 12 cycles whatever the table holds. Inserts, deletes and modifies borrow
 single pipeline cycles, at most one in 16 while searches saturate the port.
 
-This is release 1.0 (register VERSION reads 1.0) with a later fix and the
-first part of ACL classification. The fix lets a remembered repair expire
+This is release 1.0 (register VERSION reads 1.0) with later fixes and the
+first part of ACL classification. One of the fixes lets a remembered repair expire
 after the stuck window, so a much later flip of a repaired bit is corrected
 in place. ACL classification, specified for version 1.1, now runs beside
 every search: banks owned by ACL classes are read with the ACL key in the
@@ -96,13 +96,14 @@ FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
 | `make churn` | the churn of the requirements in full, 20,000 operations at full size (outside CI); `CHURN_TIMEOUT` sets its run limit, an hour by default |
 | `make fill` | the four full-size dense fills one insert at a time, for the exact occupancy of the first FULL (outside CI) |
 | `make flood` | the scrub pass at the reset rate under the full-size memory-error flood, about two million cycles (outside CI) |
+| `make budgets` | checks that the boundary budgets of `syn/constraint.sdc`, by which each unit is laid out alone, add up over every connection of `wtn_top` at the pnr size |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, about half an hour and 5 GB on a quiet machine (outside CI); `SYNTH_UNITS="wtn_cmp ..."` times units alone |
 | `make synth-pnr`, `make synth-units`, `make synth-units-pnr` | ASAP7 synthesis and timing of the whole design at the make pnr size, and a generic Yosys cell count of every unit at the full and the pnr size |
 | `make pnr` | the OpenROAD flow on every unit at the pnr size, `PNR_JOBS` units side by side, and `scripts/pnr_report.py` on all thirteen (outside CI) |
 | `make gatesim` | the gate-level checks of the pnr-size netlist of `make synth-pnr`: `gate-rtl` (top_smoke on the RTL as synthesis reads it), `gate-smoke` (top_smoke on the netlist, its cells as their Liberty functions, in Verilator) and `gate-reset` (Icarus, the platform's cell models, from unknown state); `make gate-equiv` runs the netlist-against-RTL check outside it |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
-`make elab`, `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1`,
+`make elab`, `make budgets`, `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1`,
 `make mutants` and, beside the mutants, `make formal`, and prints its wall
 and CPU time. What CI leaves out and the tools that the targets expect are in
 the test plan (`doc/verification.rst`), synthesis and layout in the sign-off
