@@ -68,5 +68,12 @@ export MACRO_PLACE_HALO = 2 2
 # narrow channel, so that unit gets a placement of its own
 export MACRO_PLACEMENT_TCL = $(if $(filter wtn_bank,$(WTN_UNIT)),$(WTN_ROOT)/syn/macros_wtn_bank.tcl)
 
+# The default-table macros of wtn_arb hang on a clock tree of their own,
+# later than the flops whose clock pins time its inputs, so hold repair there
+# aims 20 ps past zero to survive the routed parasitics
+ifeq ($(WTN_UNIT),wtn_arb)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # Slack per corner, routed nets and the router's DRC count for make pnr
 export POST_FINAL_REPORT_TCL = $(WTN_ROOT)/syn/pnr_signoff.tcl
