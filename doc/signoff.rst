@@ -129,8 +129,10 @@ grant    0.55     0.10   1,719     2,031     wtn_sched's ``mq_ready`` and ``issu
                                              ``cnt_search`` and ``cnt_maint_cmd``)
 glue     0.25     0.05   781       938       ``credit_ok``, from the result credit flops of
                                              ``wtn_top``
-external 0.30     0      938       938       ``rst_n`` and ``s_search_valid``, which an integrator
-                                             drives from its own flops
+reset    0.10     0      313       313       ``rst_n``, which an integrator drives from its reset
+                                             synchronizer
+external 0.30     0      938       938       ``s_search_valid``, which an integrator drives from its
+                                             own flops
 ready    0.55     0      1,719     1,719     ``s_search_ready``, ``s_cmd_tready``,
                                              ``m_result_valid``, and the ready and valid outputs
                                              of s_axil
@@ -151,22 +153,23 @@ it.
 Unit      From                           To                          In (ps) Due (ps) Left (ps)
 ========= ============================== =========================== ======= ======== =========
 wtn_sched agents' requests,              ``mq_ready``, ``issue_*``,  938     1,719    781
-          ``s_search_valid``, ``rst_n``, ``s_search_ready``
+          ``s_search_valid``,            ``s_search_ready``
           ``credit_ok``
 wtn_sched ``init_done``, ``sweeping``    the same                    469     1,719    1,250
-wtn_cmd   ``rst_n``                      ``s_cmd_tready``            938     1,719    781
+wtn_sched ``rst_n``                      the same                    313     1,719    1,406
 wtn_cmd   ``init_done``, ``sweeping``    ``s_cmd_tready``            469     1,719    1,250
-wtn_cmd   ``rst_n``                      ``m_cpl_tvalid``            938     1,094    156
-wtn_arb   ``rst_n``                      ``m_result_valid``          938     1,719    781
-wtn_csr   ``rst_n``                      s_axil ready and valid      938     1,719    781
+wtn_cmd   ``rst_n``                      ``s_cmd_tready``            313     1,719    1,406
+wtn_cmd   ``rst_n``                      ``m_cpl_tvalid``            313     1,094    781
+wtn_arb   ``rst_n``                      ``m_result_valid``          313     1,719    1,406
+wtn_csr   ``rst_n``                      s_axil ready and valid      313     1,719    1,406
 wtn_csr   ``init_done``                  ``csr_mq_valid``            469     781      312
-wtn_csr   ``rst_n``                      ``csr_mq_valid``            938     781      -156
+wtn_csr   ``rst_n``                      ``csr_mq_valid``            313     781      469
 ========= ============================== =========================== ======= ======== =========
 
-``m_cpl_tvalid`` follows ``rst_n`` but is in the data class, so it has 156
-ps. ``csr_mq_valid`` is gated by ``rst_n`` in wtn_csr, and the external and
-request classes leave that path less than no time, so the layout of wtn_csr
-cannot meet setup on it with the present RTL and SDC.
+wtn_csr's request and wtn_cmd's completion valid are gated by ``rst_n`` in
+the same cycle, and the reset class is what leaves them time. An integrator
+meets it with the reset synchronizer's flop and a buffer tree to every unit's
+pins, inside the 313 ps.
 
 ``make budgets`` (in CI) checks that the budgets add up in ``wtn_top``. Yosys
 reads ``wtn_top`` at the pnr size with its units as cells, and
