@@ -169,7 +169,7 @@ wtn_csr   ``rst_n``                      ``csr_mq_valid``            313     781
 wtn_csr's request and wtn_cmd's completion valid are gated by ``rst_n`` in
 the same cycle, and the reset class is what leaves them time. An integrator
 meets it with the reset synchronizer's flop and a buffer tree to every unit's
-pins, inside the 313 ps.
+pin, inside the 313 ps.
 
 ``make budgets`` (in CI) checks that the budgets add up in ``wtn_top``. Yosys
 reads ``wtn_top`` at the pnr size with its units as cells, and
