@@ -74,24 +74,24 @@ size, apart from ACL_OVF_DEPTH, which is 4.
 ============== =============== =============== ==========================================
 Unit           Cells           Flops           Grows with
 ============== =============== =============== ==========================================
-wtn_ins        @@UNITS_TABLE@@ @@UNITS_TABLE@@ nothing at these sizes (walk stack of rows)
-wtn_ovf        @@UNITS_TABLE@@ @@UNITS_TABLE@@ OVF_DEPTH (about 1,380 cells an entry)
-wtn_key        @@UNITS_TABLE@@ @@UNITS_TABLE@@ NUM_BANKS (ACL material and set matrix per
+wtn_ins        22,642          4,461           nothing at these sizes (walk stack of rows)
+wtn_ovf        22,088          3,464           OVF_DEPTH (about 1,380 cells an entry)
+wtn_key        19,321          1,217           NUM_BANKS (ACL material and set matrix per
                                                bank), four class lanes, RANGE_CHECKERS
-wtn_cmp        @@UNITS_TABLE@@ @@UNITS_TABLE@@ NUM_BANKS x WAYS, one ACL rule compare per
+wtn_cmp        18,124          2,624           NUM_BANKS x WAYS, one ACL rule compare per
                                                bank
-wtn_csr        @@UNITS_TABLE@@ @@UNITS_TABLE@@ NUM_BANKS, classes, counters, range
+wtn_csr        12,880          2,161           NUM_BANKS, classes, counters, range
                                                checkers
-wtn_ecc        @@UNITS_TABLE@@ @@UNITS_TABLE@@ NUM_BANKS x REPAIR_DEPTH, stuck lists per
+wtn_ecc        11,659          1,405           NUM_BANKS x REPAIR_DEPTH, stuck lists per
                                                repair queue
-wtn_acl_ovf    @@UNITS_TABLE@@ @@UNITS_TABLE@@ ACL_OVF_DEPTH (about 2,600 cells and 375
+wtn_acl_ovf    11,224          2,701           ACL_OVF_DEPTH (about 2,600 cells and 375
                                                flops an entry)
-wtn_del        @@UNITS_TABLE@@ @@UNITS_TABLE@@ nothing at these sizes
-wtn_arb        @@UNITS_TABLE@@ @@UNITS_TABLE@@ NUM_BANKS x WAYS
-wtn_slot_pipe  @@UNITS_TABLE@@ @@UNITS_TABLE@@ NUM_BANKS
-wtn_cmd        @@UNITS_TABLE@@ @@UNITS_TABLE@@ nothing
-wtn_bank       @@UNITS_TABLE@@ @@UNITS_TABLE@@ one of NUM_BANKS
-wtn_sched      @@UNITS_TABLE@@ @@UNITS_TABLE@@ nothing
+wtn_del        8,711           2,083           nothing at these sizes
+wtn_arb        6,589           2,063           NUM_BANKS x WAYS
+wtn_slot_pipe  5,943           4,165           NUM_BANKS
+wtn_cmd        4,710           1,174           nothing
+wtn_bank       1,183           310             one of NUM_BANKS
+wtn_sched      133             18              nothing
 ============== =============== =============== ==========================================
 
 Constraints
@@ -203,9 +203,11 @@ so ``rst_n`` is timed like any other data input, and the flow builds its buffer
 tree in placement. There is no timing exception in the layout.
 
 The glue of ``wtn_top`` itself (the issue mux, the result credit, the
-occupancy counters and the response fields, about @@GLUE_CELLS@@ cells at the
-pnr size) is not laid out. Its logic is timed only in the whole-design runs
-before placement, and the budgets above leave it the margins.
+occupancy counters and the response fields) is not laid out. At the pnr size
+it maps to about 7,700 generic gates, 389 of them flops, in a Yosys count of
+``wtn_top`` with its units left out. Its logic is timed only in the
+whole-design runs before placement, and the budgets above leave it the
+margins.
 
 Layout
 ------
@@ -347,15 +349,42 @@ counts or the cycle at which ``s_search_ready`` rises.
 ==================================== ============================================ ====================
 Run                                  Measured                                     Make target
 ==================================== ============================================ ====================
-full size, whole, before placement   @@FIGURES@@                                  ``make synth``
-pnr size, whole, before placement    @@FIGURES@@                                  ``make synth-pnr``
-gate_rtl                             @@FIGURES@@                                  ``make gatesim``
-gate_smoke on the pnr-size netlist   @@FIGURES@@                                  ``make gatesim``
-gate_reset on the pnr-size netlist   @@FIGURES@@                                  ``make gatesim``
+full size, whole, before placement   657,188 cells, 885,014.7 um2, 544 macros,    ``make synth``
+                                     worst setup slack +634.1 ps at WC, TNS 0,
+                                     58 minutes at a peak of 7.6 GB on two cores
+pnr size, whole, before placement    167,686 cells, 37,674.2 um2, 24 macros,      ``make synth-pnr``
+                                     worst setup slack +390.9 ps at WC
+                                     (``s_search_valid`` to
+                                     ``s_search_ready``), TNS 0, 8 minutes at
+                                     a peak of 1.5 GB
+gate_rtl                             passes, 3,135 searches, 2,321 hits, 799      ``make gatesim``
+                                     misses, 0 errors
+gate_smoke on the pnr-size netlist   passes, 3,135 searches, 2,321 hits, 799      ``make gatesim``
+                                     misses, 0 errors, 387 s to build the model
+                                     and run
+gate_reset on the pnr-size netlist   passes, every control output known 4 cycles  ``make gatesim``
+                                     after reset from unknown state,
+                                     ``s_search_ready`` rises 516 cycles after
+                                     reset (init sweep of 512 sets)
 pnr-size netlist against the RTL     not run on the present netlist               ``make gate-equiv``
 ==================================== ============================================ ====================
 
-@@WORST_PATHS@@
+The worst paths of ``make synth`` at full size are below. The first two
+cross the block's own ports, and the output delays there are those of the
+ready and data classes. The write row of wtn_slot_pipe fans out to the RAMs
+of all 16 banks, which gives its flop a long delay before buffering, and its
+endpoints fill the plain report, so the other rows come from the report of
+paths into flops.
+
+=============================================================== ==========
+Worst paths, full size, before placement                        Slack (ps)
+=============================================================== ==========
+``s_search_valid`` to ``s_search_ready`` through wtn_sched      +634.1
+``wtn_arb`` result FIFO read pointer to ``m_result_tag``        +647.8
+``wtn_slot_pipe`` write row to the RAM write data of every bank +917.1
+``wtn_slot_pipe`` search VRF to ``wtn_arb``, flop to flop       +1,125.4
+``s_cmd_tdata`` to the packet check of ``wtn_cmd``              +1,252.2
+=============================================================== ==========
 
 Every unit was laid out by ``make pnr-unit-<unit>`` and reported by
 ``scripts/pnr_report.py``. Slack is in ps, area is that of the cells and
