@@ -43,12 +43,8 @@ Features not yet built
   - VERSION still reads 1.0 (0x00010000), where the specification gives
     0x00010001 for version 1.1. PARAM2 and the ACL registers are mapped.
 
-  The units that gained ACL logic (wtn_slot_pipe, wtn_key, wtn_cmp, wtn_arb,
-  wtn_csr, wtn_cmd, wtn_ins, wtn_del) and the new wtn_acl_ovf are laid out on
-  this RTL, and ``make synth-pnr`` and ``make gatesim`` pass on it. The other
-  four units changed only in a one-bit-wider operation code, and their layouts
-  are of the release RTL. ``make synth`` at full size, ``make churn``,
-  ``make fill`` and ``make flood`` have not been run on this RTL. Of the
+  ``make churn``, ``make fill`` and ``make flood`` have not been run since
+  the ACL search path joined the units. Of the
   proofs, cmd_order and engine_bound_del cover ACL commands, and no proof
   covers ACL priority arbitration, ACL insert bounds or ACL occupancy.
 
@@ -57,17 +53,38 @@ Sign-off
 
 - The pnr-size netlist is not proved equal to the RTL in full (``make
   gate-equiv``), which the requirements do not ask for. 21,447 of the miter's
-  21,797 outputs were proved on an older netlist, and the 350 left, SECDED-corrected data and error flags of wtn_cmp
-  stage 6, ran out their time limits with no difference found. It was run step
+  21,797 outputs were proved on an older netlist, and the 350 left,
+  SECDED-corrected data and error flags of wtn_cmp stage 6, ran out their time limits with no difference found. It was run step
   by step, not as one run of the target, and not on the present netlist. The
   present netlist passes top_smoke and the reset check (``make gatesim``),
   which are simulations, not a proof.
-
-- ``.ci/run`` took 112.6 CPU minutes in its last measured run, before the
-  ACL tests joined, against our own limit of 100. The full-size top-level
-  tests now run only in ``make regress``, which a rehearsal of the test and
-  coverage steps puts near 40 CPU minutes for ``make test`` and 34 for the
-  mutant rows. No complete ``.ci/run`` has been timed on this tree.
+- make pnr has not passed under the present SDC, because wtn_bank,
+  wtn_slot_pipe and wtn_acl_ovf have not been laid out under its boundary
+  budgets yet, so the block's layout is not signed off, and the README does
+  not claim 320 MHz for those units. The RTL of wtn_bank, wtn_slot_pipe and
+  wtn_acl_ovf is unchanged since their last layouts, which met every
+  criterion under the earlier SDC, whose port delays were a fifth of the
+  period on each side of every boundary.
+- The glue of ``wtn_top`` (the issue mux, the result credit, the class
+  occupancy counters and the response fields) is not laid out, because
+  ``make pnr`` lays out the thirteen units alone. It is timed only by
+  ``make synth`` and ``make synth-pnr`` before placement, and the boundary
+  budgets leave it margins of 0.05 to 0.10 of the period, which
+  ``make budgets`` checks but no layout times.
+- wtn_key and wtn_ovf were laid out under the SDC before ``rst_n`` got its
+  reset class, when ``rst_n`` was due at 0.30 of the period rather than
+  0.10. That SDC differs only in the maximum input delay of ``rst_n``, which
+  was later, so every setup check of those two layouts was at least as
+  strict as now and every hold check the same. They were not laid out again
+  under the present SDC.
+- The full-size runs of top_copies, top_reset_edge (and its power-up seeds)
+  and top_checkers_flush and top_checkers_reflush, which only
+  ``make regress`` runs, have not been run on this RTL, because the
+  full-size top_tests build did not finish within BUILD_TIMEOUT (2,400 s) on
+  the loaded machine. Their reduced runs pass in ``make test``. Before the
+  mends, top_copies failed at full size as it should, and the top_checkers
+  cases failed at full size with the old checkers and passed with the new
+  ones in a harness that held only them.
 
 Departures from the requirements
 --------------------------------
@@ -163,6 +180,13 @@ Weaknesses
   for these by hand once.
 - The ``regs`` test runs at the reduced size, so the bank-owner registers
   above bank 1 are checked in the header but not read from the hardware.
+- top_checkers_acl_walk_reduced covers the false failure of the walk
+  checker after a route walk, but its route walk fails and spills to the
+  overflow store, so it checks no moved entry. The walk checker has no
+  check of ACL moves, which are not built.
+- The harness expects four beats from every READ_SLOT of space 1, so no
+  top-level test reads an ACL overflow entry (eight beats) back. The ACL
+  tests check ACL_OVF_COUNT instead.
 - The engines testbench and the walk cases are compiled at -O0, because
   Verilator turns their directed cases into one coroutine that gcc takes most
   of half an hour to compile with optimization.

@@ -113,18 +113,19 @@ notes (`doc/signoff.rst`). The design is in `rtl/`, its tests and proofs in
 ## Measured results
 
 Every figure was measured on seed 1 by the make target and test in the last
-column. The ACL rows, the layouts of the nine units that gained ACL logic or
-are new, `make synth-pnr`, `make gatesim`, the proofs of `make formal` and
-coverage are of this RTL. The other figures were measured on the RTL before
-the ACL search path joined the units (release 1.0 with the stuck window);
-`make synth`, `make churn`, `make fill` and `make flood` have not been run
-again since (see the known issues).
+column. The layouts, `make synth`, `make synth-pnr`, `make gatesim`, the
+proofs of `make formal`, coverage and the CI time are of this RTL, and every
+test of `make test` passes on it. The other figures were read on the RTL
+before its last two mends (the reset of the compare's error counts and the
+rewrite of every matching entry of a row), and those of `make churn`,
+`make fill` and `make flood` on the RTL before the ACL search path joined
+the units (release 1.0 with the stuck window); see the known issues.
 
 | Figure | Requirement | Measured | Target, test |
 | --- | --- | --- | --- |
 | Search latency | one constant, at most 16 cycles | 12 cycles on every result | `make regress`, every top-level test |
 | Searches accepted under saturating load while updates run | at least 15 in every 16 cycles | at least 15 in all 24,842 windows (lookup), 155,398 windows (churn) | `make regress`, top_lookup, top_churn |
-| Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz), with 320 MHz met in every unit layout and in both synthesis runs below | `make regress`, top_lookup, top_churn, `make pnr`, `make synth` |
+| Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz); 320 MHz is met in both synthesis runs below and in the ten unit layouts made under the boundary budgets, and not yet shown for wtn_bank, wtn_slot_pipe and wtn_acl_ovf under those budgets | `make regress`, top_lookup, top_churn, `make pnr`, `make synth` |
 | Results against the reference model | every result | 56,991 of 56,991 with 2,404 routes of the clustered length mix | `make regress`, top_lookup |
 | Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.74 maintenance cycles and 80.9 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,618,838 16-cycle windows, 1 scrub pass, 1,660,734 results checked. 2,000 operations: 4.55 and 77.6, occupancy 74.9% to 75.1% | `make churn`, top_churn_long; `make regress`, top_churn |
 | First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 89.37% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 90.55% (75.98%), two-way IPv6 class on three banks 88.34% (70.69%), one IPv4 table in VRFs 0 to 63 91.15% (78.54%); every FULL printed with its prefix and the occupancy | `make fill`, top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact |
@@ -138,15 +139,15 @@ again since (see the known issues).
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,858 flips (6,451 of them a repaired bit flipped again after its stuck window) and 11,533 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,084 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,472 cycles after its reporting read; fault queue empty at the end. Seeds 2 and 3 pass too (pass end 1,046,836 to 1,046,871 and 1,047,309 to 1,047,328, worst repair 2,453 and 2,466) | `make flood`, top_flood_scrub_long and its seeds 2 and 3 |
-| Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes: /0 defaults of both families inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window; FLUSH_VRF under searches; READ_SLOT against the backdoor and of every overflow entry against the model; CLASS_OCC of every class against a backdoor count of valid slots | `make test`, top_corner, top_mgmt |
-| Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.5% of lines and 99.2% of branches over the 63 runs of `make test` at both configurations, 226 of 226 cover points hit, on this RTL's tests built for coverage | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
+| Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes: /0 defaults of both families inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window; FLUSH_VRF under searches; READ_SLOT against the backdoor and of every overflow entry against the model; CLASS_OCC of every class against a backdoor count of valid slots, also after DELETE and MODIFY of a route whose copies WRITE_SLOT stored beside its entry | `make test`, top_corner, top_mgmt, top_copies |
+| Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.7% of lines (3,085 of 3,094) and 99.4% of branches (1,110 of 1,117) over the 81 runs of `make test` at both configurations, 226 of 226 cover points hit, on this RTL's tests built for coverage | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors; the 29 rows of the ecc, top_ecc and ACL tests and the two stuck-slot rows were run on this RTL and the rest on the release RTL, whose lines they hit unchanged | `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
 | ACL results against the reference model, both sizes | every LPM and ACL result checked, latency constant | top_acl (500 rules in 48 tables, 400 ACL operations, mixed with routes, saturating searches) and its directed, checker, overflow, flip and reset cases pass at full and reduced size; both results at 12 cycles | `make regress`, top_acl, top_acl_directed, top_acl_checker, top_acl_ovf, top_acl_flip, top_acl_reset; `make test`, their reduced runs |
 | Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | aims at half an hour | not yet timed on this tree; 18.8 minutes and 112.6 CPU minutes before the ACL tests joined, past our own limit of 100 CPU minutes (see the known issues) | `.ci/run` |
-| Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 469,998 cells and 860,650.5 um2 with 544 macros, worst setup slack +917.1 ps at WC before placement, no failing path (worst paths in `doc/signoff.rst`) | `make synth` |
-| Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (167,373 cells, 37,640.2 um2, 24 macros, worst setup slack +1,547.5 ps) passes top_smoke against the reference model, and every control output is known 4 cycles after reset from unknown state | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset) |
-| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all thirteen units routed, each meeting every criterion: wtn_slot_pipe, wtn_key, wtn_cmp, wtn_arb, wtn_csr, wtn_cmd, wtn_ins, wtn_del and wtn_acl_ovf on this RTL, wtn_sched, wtn_bank, wtn_ovf and wtn_ecc on the release RTL with the stuck window (their logic unchanged since); worst setup slack +991.1 ps (wtn_ecc, WC), worst hold slack +0.2 ps (wtn_slot_pipe, BC); every unit's figures in `doc/signoff.rst` | `make pnr-unit-<unit>`, `scripts/pnr_report.py` |
+| CI time | aims at half an hour | 36.4 minutes and 66.8 CPU minutes (test 41.8, mutants 16.5 for 35 rows, formal 5.8), held to two cores beside two layouts and the full-size synthesis, 87 passed, 0 failed | `.ci/run` |
+| Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 657,188 cells and 885,014.7 um2 with 544 macros, worst setup slack +634.1 ps at WC before placement (`s_search_valid` to `s_search_ready`), no failing path (worst paths in `doc/signoff.rst`) | `make synth` |
+| Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (167,686 cells, 37,674.2 um2, 24 macros, worst setup slack +390.9 ps under the block's port budgets) passes top_smoke against the reference model (3,135 searches, 0 errors), and every control output is known 4 cycles after reset from unknown state | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset) |
+| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks: ten of the thirteen units routed, each meeting every criterion (wtn_sched, wtn_cmd, wtn_arb, wtn_ecc, wtn_csr, wtn_del, wtn_key, wtn_cmp, wtn_ins and wtn_ovf); wtn_bank, wtn_slot_pipe and wtn_acl_ovf not laid out again under these budgets yet, so the block's layout is not signed off (see the known issues); worst setup slack +164.3 ps (wtn_csr, WC), worst hold slack +7.0 ps (wtn_arb, BC); every unit's figures in `doc/signoff.rst` | `make pnr-unit-<unit>`, `scripts/pnr_report.py`, `make budgets` |
 
 The known issues, from failing tests to departures from the requirements,
 stand in one list in `doc/known_issues.rst`.
