@@ -262,8 +262,9 @@ def main():
 
     selected, source = select_rows(rows)
     if not selected:
-        print(f"mutants: no rows selected by {source} yet, nothing to run")
-        return 0
+        reason = f"{TABLE.name} has no rows" if not rows else f"{source} selects no row"
+        print(f"FAIL  mutants: {reason}, so nothing was run")
+        return 1
 
     WORK.mkdir(parents=True, exist_ok=True)
     workers = int(os.environ.get("MUTANT_JOBS", 0)) or max(1, (os.cpu_count() or 2) // 2)
