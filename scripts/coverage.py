@@ -90,9 +90,15 @@ def read_exclusions(report):
             if not text or text.startswith("#"):
                 continue
             parts = text.split(None, 2)
+            # A file that has no points at all is listed with "none"
+            if len(parts) == 3 and parts[1] == "none":
+                exclusions.append(
+                    {"where": f"{EXCLUSIONS}:{number}", "file": parts[0], "first": None,
+                     "last": None, "reason": parts[2], "matched": 0})
+                continue
             match = re.fullmatch(r"(\d+)(?:-(\d+))?", parts[1]) if len(parts) > 1 else None
             if len(parts) < 3 or not match:
-                report.fail(f"{EXCLUSIONS}:{number}: expected file, line or range, reason")
+                report.fail(f"{EXCLUSIONS}:{number}: expected file, line, range or none, reason")
                 continue
             first = int(match.group(1))
             last = int(match.group(2) or first)
@@ -104,7 +110,7 @@ def read_exclusions(report):
 
 def excluded(exclusions, path, numbers):
     for exclusion in exclusions:
-        if exclusion["file"] == path and all(
+        if exclusion["file"] == path and exclusion["first"] is not None and all(
                 exclusion["first"] <= number <= exclusion["last"] for number in numbers):
             exclusion["matched"] += 1
             return True
@@ -123,7 +129,7 @@ def source_text(cache, path, number):
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
 
 
 def figure(hit, total):
@@ -259,9 +265,16 @@ def main():
         totals = [a + b for a, b in zip(totals, [line_hit, line_total, branch_hit, branch_total])]
         report.out(f"{os.path.basename(path):<22} {figure(line_hit, line_total)}  "
                    f"{figure(branch_hit, branch_total)}")
+    without_points = {exclusion["file"]: exclusion for exclusion in exclusions
+                      if exclusion["first"] is None}
     for path in design_files:
-        if path not in units:
-            report.out(f"{os.path.basename(path):<22} {'no points':>17}")
+        if path in units:
+            continue
+        report.out(f"{os.path.basename(path):<22} {'no points':>17}")
+        if path in without_points:
+            without_points[path]["matched"] += 1
+        else:
+            report.fail(f"{path} has no line or branch points and no exclusion")
     line_figure = percent(totals[0], totals[1])
     branch_figure = percent(totals[2], totals[3])
     report.out(f"{'total':<22} {figure(totals[0], totals[1])}  {figure(totals[2], totals[3])}")
@@ -283,6 +296,12 @@ def main():
     report.out()
     report.out(f"Exclusions ({EXCLUSIONS}): {len(exclusions)}")
     for exclusion in exclusions:
+        if exclusion["first"] is None:
+            report.out(f"  {exclusion['file']}:none  {exclusion['reason']}")
+            if not exclusion["matched"]:
+                report.fail(f"{exclusion['where']}: {exclusion['file']} is not a file of "
+                            f"{DESIGN_DIR} without points")
+            continue
         span = f"{exclusion['first']}" if exclusion["first"] == exclusion["last"] else \
             f"{exclusion['first']}-{exclusion['last']}"
         report.out(f"  {exclusion['file']}:{span}  {exclusion['matched']} points  "
@@ -312,9 +331,14 @@ def main():
     report.out()
     for name in left_out:
         report.out(f"Left out: {name} failed as a known issue and wrote no coverage data")
-    if line_figure < LINE_TARGET:
+    if not totals[1]:
+        report.fail(f"no line points of {DESIGN_DIR} counted, so line coverage was not measured")
+    elif line_figure < LINE_TARGET:
         report.fail(f"line coverage {line_figure:.1f}% is below {LINE_TARGET:.0f}%")
-    if branch_figure < BRANCH_TARGET:
+    if not totals[3]:
+        report.fail(f"no branch points of {DESIGN_DIR} counted, so branch coverage was not "
+                    f"measured")
+    elif branch_figure < BRANCH_TARGET:
         report.fail(f"branch coverage {branch_figure:.1f}% is below {BRANCH_TARGET:.0f}%")
     report.out(f"lines {line_figure:.1f}% (target {LINE_TARGET:.0f}%), branches "
                f"{branch_figure:.1f}% (target {BRANCH_TARGET:.0f}%), cover points "
