@@ -91,6 +91,13 @@ KNOWN_ISSUES := $(shell awk '/^Failing tests/ {on = 1} on && /^=/ {rule++; next}
                   on && rule == 2 && /^[a-z]/ {print $$1} rule == 3 {exit}' doc/known_issues.rst)
 export KNOWN_ISSUES
 
+# Known issues that name no test (a name with a _TOP) and no proof. The
+# tallies of make test and make formal count each as a failure.
+PROOF_NAMES := $(basename $(notdir $(wildcard dv/formal/*/*.sby dv/formal/*/long/*.sby)))
+KNOWN_ISSUES_UNMATCHED := $(strip $(foreach name,$(filter-out $(PROOF_NAMES),$(KNOWN_ISSUES)),\
+                            $(if $($(name)_TOP),,$(name))))
+export KNOWN_ISSUES_UNMATCHED
+
 # Compiler cache shared by every test build, mutant copies included. Most of
 # a build is the Verilator runtime and unchanged modules, so this pays off.
 ifneq ($(shell command -v ccache),)

@@ -34,6 +34,13 @@ for name in "$@"; do
   fi
 done
 
+# Known issues that name no test or proof
+for name in ${KNOWN_ISSUES_UNMATCHED:-}; do
+  printf '%-5s %-28s %s\n' FAIL "$name" "named in the known issues, but no test or proof has this name"
+  failed=$((failed + 1))
+  unlisted_failures+=("$name")
+done
+
 echo
 if [ ${#unlisted_failures[@]} -gt 0 ]; then
   echo "failed: ${unlisted_failures[*]}"
