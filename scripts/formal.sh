@@ -5,8 +5,8 @@
 # under BUILD_DIR/formal, and only sby's PASS counts: FAIL, UNKNOWN, ERROR, a
 # missing status or the time limit is a failure. Proofs that make names in
 # KNOWN_ISSUES (doc/known_issues.rst) are counted apart and do not fail the
-# run. The long proofs in dv/formal/<group>/long run instead with
-# FORMAL_LONG=1.
+# run, but a name there that is no test or proof fails it. The long proofs in
+# dv/formal/<group>/long run instead with FORMAL_LONG=1.
 set -u
 
 build_dir=${BUILD_DIR:-build}
@@ -44,7 +44,7 @@ run_one() {
   local name=$1 sby work start rc status seconds
   sby=$(ls $pattern | grep "/$name.sby\$")
   work=$out/$name
-  rm -rf "$work"
+  rm -rf "$work" "$out/$name.result"
   start=$(date +%s)
   # CPU seconds of sby and its solvers, from the shell's own timer
   local TIMEFORMAT='%U %S'
@@ -71,6 +71,7 @@ is_known() {
 passed=0
 failed=0
 known=0
+known_passed=()
 cpu_total=0
 for name in "${proofs[@]}"; do
   IFS=$'\t' read -r status seconds rc cpu <"$out/$name.result" 2>/dev/null ||
@@ -79,6 +80,9 @@ for name in "${proofs[@]}"; do
   if [ "$status" = PASS ] && [ "$rc" -eq 0 ]; then
     printf 'PASS  %-28s %4s s wall %5s s CPU\n' "$name" "$seconds" "$cpu"
     passed=$((passed + 1))
+    if is_known "$name"; then
+      known_passed+=("$name")
+    fi
   elif is_known "$name"; then
     printf 'FAIL  %-28s %4s s wall %5s s CPU  %s (known issue)\n' "$name" "$seconds" "$cpu" "$status"
     known=$((known + 1))
@@ -88,8 +92,17 @@ for name in "${proofs[@]}"; do
   fi
 done
 
+# Known issues that name no test or proof
+for name in ${KNOWN_ISSUES_UNMATCHED:-}; do
+  printf 'FAIL  %-28s named in the known issues, but no test or proof has this name\n' "$name"
+  failed=$((failed + 1))
+done
+
 echo
 [ "$known" -gt 0 ] && echo "$known known-issue proofs failed, not counted"
+for name in "${known_passed[@]}"; do
+  echo "known issues: $name passed, so its entry can be removed"
+done
 echo "CPU time of the proofs: $cpu_total s"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
