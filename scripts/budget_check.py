@@ -107,6 +107,15 @@ def main():
     if missing:
         fail(f"units not found in wtn_top: {' '.join(sorted(missing))}")
 
+    # Port class names that match no port
+    port_names = set(top["ports"])
+    for cell in top["cells"].values():
+        if unit_of(cell["type"]):
+            port_names.update(cell["connections"])
+    unknown = sorted(set(port_class) - port_names)
+    if unknown:
+        fail(f"port_classes names no port of wtn_top or its units: {' '.join(unknown)}")
+
     # A block input arrives at its input delay, a flop of wtn_top is taken to
     # meet the glue class, and a unit output at its own deadline
     def deadline(kind, port):
