@@ -4,7 +4,10 @@
 Reads the budget classes of the SDC and a Yosys JSON dump of wtn_top with its
 units as cells, follows every unit output, wtn_top flop and block input
 through the glue of wtn_top to the unit inputs and block outputs it reaches,
-and fails when a receiver's budget starts before the driver's deadline.
+and fails when a receiver's budget starts before the driver's deadline, when
+a path through glue has no margin, or when a unit input or block output bit
+is reached from no driver. Paths that end at the flops of wtn_top are not
+budgeted, and pins tied to a constant are listed, not timed.
 
     scripts/budget_check.py SDC JSON
 """
@@ -133,6 +136,7 @@ def main():
         return budget(port)[0]
 
     worst = {}
+    reached = set()
     for bit, (kind, owner, port) in driver.items():
         if kind == "glue" or port == "clk":
             continue
@@ -149,10 +153,47 @@ def main():
                     continue
                 key = (owner if kind != "flop" else "wtn_top flop", port, load_owner, load_port)
                 margin = start(load_kind, load_port) - due
-                if key not in worst or margin < worst[key][0]:
+                reached.add((load_owner, load_port, current))
+                # The bits of one port pair may take paths of different depth,
+                # and the glue rule needs the deepest
+                if key in worst:
+                    worst[key] = (min(margin, worst[key][0]), max(depth, worst[key][1]))
+                else:
                     worst[key] = (margin, depth)
             for nxt in through.get(current, []):
                 stack.append((nxt, depth + 1))
+
+    # Every unit input and block output bit must be reached from a driver,
+    # or be tied to a constant, which is listed
+    untraced = []
+    constants = []
+    for name, port in top["ports"].items():
+        if port["direction"] == "output":
+            for bit in port["bits"]:
+                if isinstance(bit, str):
+                    constants.append(f"{name}={bit}")
+                elif (name, name, bit) not in reached:
+                    untraced.append(name)
+    for name, cell in top["cells"].items():
+        unit = unit_of(cell["type"])
+        if not unit:
+            continue
+        for port, bits in cell["connections"].items():
+            if cell["port_directions"][port] != "input" or port == "clk":
+                continue
+            for bit in bits:
+                if isinstance(bit, str):
+                    constants.append(f"{unit}.{port}={bit}")
+                elif (unit, port, bit) not in reached:
+                    untraced.append(f"{unit}.{port}")
+    for name in sorted(set(untraced)):
+        print(f"FAIL  budgets: {name} has bits that no driver reaches")
+    undriven = [name for name in constants if name[-1] not in "01"]
+    for name in sorted(set(undriven)):
+        print(f"FAIL  budgets: {name} is undriven")
+    tied = sorted(set(constants) - set(undriven))
+    if tied:
+        print(f"budgets: {len(tied)} constant pins, not timed: {' '.join(tied)}")
 
     short = sorted((value, key) for key, value in worst.items() if value[0] < -1e-9)
     glue_only = sorted((value, key) for key, value in worst.items()
@@ -163,7 +204,7 @@ def main():
               f"of the period through {depth} glue cells")
     tightest = min(value[0] for value in worst.values())
     print(f"budgets: tightest margin {tightest:+.2f} of the period")
-    if short or glue_only:
+    if short or glue_only or untraced or undriven:
         sys.exit(1)
     print("budgets: every connection adds up")
 
