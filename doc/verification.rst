@@ -255,9 +255,9 @@ top_hard     Hard faults. ``top_hard_disabled`` flips and sticks bits in both
              ends with a flush of a VRF with stuck slots of its own. Every
              fault-queue entry must have a kind that fits its slot's history,
              and a last quiet window must see no repair and no write of any
-             stuck slot. CI runs the three at the reduced size and the first
-             two at full size, and ``make regress`` runs the full-size churn
-             of 100 operations (``top_hard_churn``) on three seeds. The
+             stuck slot. CI runs the three at the reduced size, and ``make
+             regress`` runs all three at full size, the churn of 100
+             operations (``top_hard_churn``) on three seeds. The
              churn's cycle watchdog follows the commands. At every last beat
              and every completion it is set to the stated bounds of the
              commands still open, added one after another, plus 20,000 cycles
@@ -346,27 +346,34 @@ Figures
 Figure                      Requirement  Limit            Measured by (test, make target)
 =========================== ============ ================ ==============================================
 result latency              use case 1   12 cycles        every top-level test (``make test``)
-accepts per 16 cycles       use case 1   at least 15      top_lookup (``make test``), top_churn
-                                                          (``make regress``), top_churn_long
-                                                          (``make churn``)
+accepts per 16 cycles       use case 1   at least 15      top_lookup_reduced (``make test``),
+                                                          top_lookup, top_churn (``make regress``),
+                                                          top_churn_long (``make churn``)
 maintenance slots per op    use case 2   at most 20       top_churn_long (``make churn``), top_churn
                                                           (``make regress``)
 cycles per op               use case 2   at most 320      top_churn_long (``make churn``), top_churn
                                                           (``make regress``)
 first FULL, dense fill      use case 3   at least 85%     top_fill_*_exact (``make fill``), top_fill_*
                                                           (``make regress``)
-maintenance slots per copy  walk bound   at most 19       top_walk_*, engines, engines_full
+maintenance slots per copy  walk bound   at most 19       engines, top_walk_chain,
+                                                          top_walk_chain_two_way (``make test``), the
+                                                          other top_walk_* and engines_full
                                                           (``make regress``)
-repair time                 use case 4   4,096 cycles     top_ecc (``make test``), top_flood
-                                                          (``make regress``)
+repair time                 use case 4   4,096 cycles     top_ecc_reduced (``make test``), top_ecc,
+                                                          top_flood (``make regress``)
 command time                interface    stated bound     top_flood, top_hard_churn (``make regress``)
-command time, stuck slot    interface    no-fault + 64    top_stuck (``make test``)
-repairs per stuck slot      interface    exactly one      ecc_stuck, top_stuck (``make test``)
-flush time                  interface    stated bound     top_hard_flush (``make test``)
+command time, stuck slot    interface    no-fault + 64    top_stuck_reduced (``make test``), top_stuck
+                                                          (``make regress``)
+repairs per stuck slot      interface    exactly one      ecc_stuck, top_stuck_reduced (``make test``),
+                                                          top_stuck (``make regress``)
+flush time                  interface    stated bound     top_hard_flush_reduced (``make test``),
+                                                          top_hard_flush (``make regress``)
 grant wait per agent        interface    stated bound     sched (``make test``)
 scrub pass time             interface    rate x sets      top_flood_scrub (``make regress``),
                                                           top_flood_scrub_long (``make flood``)
-occupancy counters          use case 5   equal            top_mgmt, top_copies (``make test``)
+occupancy counters          use case 5   equal            top_mgmt_reduced, top_copies_reduced
+                                                          (``make test``), top_mgmt, top_copies
+                                                          (``make regress``)
 =========================== ============ ================ ==============================================
 
 ``make regress`` runs the full-size churn with 2,000 operations and the fills
@@ -422,17 +429,16 @@ on such a copy.
 
 CI runs every proof in ``dv/formal/<group>/``: walk_visible, key_sets,
 arb_longest, sched_wait, engine_bound_ins, engine_bound_ins_progress,
-engine_bound_del, slot_occ, slot_leak and cmd_order, 4.4 CPU minutes in the
-last ``.ci/run``. The runs in ``dv/formal/<group>/long/`` are left to ``make
-formal-long`` to keep CI within its time: engine_bound_ins_limits,
-engine_bound_ins_copies, the cover runs of both engines, engine_bound_del4
-with its cover run, and slot_leak_resident. On the present RTL the six
-besides slot_leak_resident passed in 536 CPU seconds in all, the longest
-being engine_bound_ins_limits at 186 s. Both targets print the wall and CPU
-time of each proof. ``scripts/formal.sh`` names no
-task, so SymbiYosys runs only the default task of a file. In walk_visible and
-key_sets that is ``prove``, and their other tasks are not run by any make
-target (walk_visible's ``full`` was run once by hand).
+engine_bound_del, slot_occ, slot_leak and cmd_order. The runs in
+``dv/formal/<group>/long/`` are left to ``make formal-long`` to keep CI within
+its time: engine_bound_ins_limits, engine_bound_ins_copies, the cover runs of
+both engines, engine_bound_del4 with its cover run, and slot_leak_resident.
+``make formal-long`` has not been run on this RTL. On the RTL of release 1.0
+the six besides slot_leak_resident passed in 536 CPU seconds in all, the
+longest being engine_bound_ins_limits at 186 s. Both targets print the wall
+and CPU time of each proof. ``scripts/formal.sh`` names no task, so
+SymbiYosys runs only the default task of a file. In walk_visible and key_sets
+that is ``prove``, and their other tasks are not run by any make target.
 
 =================== ================================= ===================== ======================================
 Proof               Property                          Engine, depth         Abstraction and what it leaves out
@@ -499,20 +505,18 @@ starts from empty banks and takes any IPv4 INSERT, DELETE and MODIFY, and
 within its depth one INSERT completes and the next command starts.
 slot_leak_resident starts with R committed and runs DELETEs of R, so a DELETE
 completes inside the depth and the banks are then checked to hold no copy of
-R. It passes all 26 steps in about 29 minutes under ``make formal-long``'s
-limit of an hour, steps 24 and 25, the first in which the DELETE can have
-completed, taking 9 and 16 minutes, so the DELETE half of the property is
-proved for a one-copy R within that depth. On a copy of the RTL whose DELETE
-leaves the entry in place, the same run with its first 23 steps skipped fails
-at step 24 within a minute. The cycles given were found by
+R. On the RTL of release 1.0 it passed all 26 steps in about 29 minutes under
+``make formal-long``'s limit of an hour, steps 24 and 25, the first in which
+the DELETE can have completed, taking 9 and 16 minutes, so the DELETE half of
+the property was proved there for a one-copy R within that depth. On a copy of
+the RTL whose DELETE leaves the entry in place, the same run with its first 23
+steps skipped fails at step 24 within a minute. The cycles given were found by
 cover runs with smtbmc yices, run by hand.
 
-In one trace from empty banks, an INSERT of R and then a DELETE of R need
-about 48 cycles, because the DELETE's header is taken at cycle 25 and a DELETE
-takes 23 cycles from its header. That run was tried by hand, outside the make
-targets, with smtbmc yices on free routes and passed steps 0 to 30 in 18
-minutes, after which step 31 was still undecided after 4 minutes, so it is not
-among the proofs.
+From empty banks, an INSERT of R and then a DELETE of R need about 48
+cycles, because the DELETE's header is taken at cycle 25 and a DELETE takes 23
+cycles from its header. That is past both depths, and the known issues (Proof
+limits) give how far such a trace was taken.
 
 The leak checker asserts both properties in every test that binds it. Each
 written entry must be a committed route or one in flight. Each committed key
@@ -545,24 +549,20 @@ inverted condition, and a complemented right side where no other operator
 fits. ``shuf`` picks the lines and then each line's operator from a random
 stream keyed by a fixed seed, so a draw repeats from the same sources.
 
-The first draw took 30 lines from all units pooled, half of them control
-lines (m01 to m30), and four rows followed the walk and the sequencer when
-they were split out of the insert engine (m31 to m34). The second draw
-(``--per-unit``, m35 to m64) shared 30 lines among the units. Every unit file
-of more than 100 lines first got the rows it lacked to hold two in the table,
-and the rest went to the units furthest below their share of the table by
-lines of logic, again half control. The RAM wrapper joined with its macro
-build (``ram_tiled``), which runs both the flop and the tiled shapes. The
-stuck-slot unit (wtn_ecc_stuck) came with the stuck-slot rule, and a third
-draw of two lines (``scripts/mutants_draw.py 2 --per-unit``) gave it one
-control and one data row (m65 and m66). Every other unit file of more than 100
-lines already held two rows, so the whole draw went to the new unit. Its rows
-name ``ecc_stuck``, which runs the stuck-slot cases on the ``ecc`` bench.
-Before the rows were committed, ``scripts/mutants.py --check`` applied each
-one and elaborated its test with slang. Unlike the earlier draws, m65 and m66
-were also run once before the commit that added them, with the outcomes below.
-The same draw from the table before it gives the same two rows, so the run
-could not have chosen them.
+The table holds 86 rows. The first draw took 30 lines from all units pooled,
+half of them control lines (m01 to m30), and four rows followed the walk and
+the sequencer when they were split out of the insert engine (m31 to m34). The
+second draw (``--per-unit``, m35 to m64) shared 30 lines among the units. Every
+unit file of more than 100 lines first got the rows it lacked to hold two in
+the table, and the rest went to the units furthest below their share of the
+table by lines of logic, again half control. A third draw of two lines
+(``scripts/mutants_draw.py 2 --per-unit``) gave the stuck-slot unit
+(wtn_ecc_stuck) one control and one data row (m65 and m66), because every
+other unit file of more than 100 lines already held two rows. The ACL leaf
+units have 20 rows from a draw of their own over their thirteen files
+(``scripts/mutants_draw.py 20 --per-unit``, m67 to m86, 10 control and 10
+data). ``scripts/mutants.py --check`` applies each row and elaborates its test
+with slang, without running it.
 
 A row leaves the table only if it does not build or its line is gone, and a
 later draw only adds rows. When another change moves a line, its row follows
@@ -571,6 +571,18 @@ row's number must be the very line that was drawn, unchanged since, and not
 just another line with the same text. A row whose test does not catch it gets
 a new test case, or an equivalence proof by eqy in ``mutants/equivalent.tsv``,
 or one of at most two waivers in ``mutants/waivers.tsv``.
+
+Most rows name the unit test of their unit, and the rows of units that only
+the top level drives name a top-level test. The four-way compare of m38 is
+only built with four ways, so m38 names ``cmp_full``. m61 makes idle slots
+answer as maintenance responses. ``top_smoke_reduced`` sends no commands and
+injects no errors, so the early answers that the scrubber takes change nothing
+it checks, and m61 names ``top_lookup_reduced``. m65 and m66 name
+``ecc_stuck``, which runs the stuck-slot cases on the ``ecc`` bench. The RAM
+wrapper's rows (m54, m55) name ``ram_tiled``, its macro build, which runs both
+the flop and the tiled shapes. The ACL rows name the full-size unit test of
+their file (acl_key, acl_class, acl_rule or acl_ovf), because some faults of
+an IPv4 width only show where V4_BITS is less than V6_BITS.
 
 The runner takes its rows from ``MUTANT_IDS`` when it is set (``all`` for
 every row), else from ``mutants/ci_rows.txt``, else every row of the units in
@@ -582,101 +594,44 @@ the build, the run and any proof, and the total with the baselines.
 ``mutants/ci_rows.txt`` names the rows CI runs, one id per line, without
 touching the table.
 
+The table below gives each row's outcome in its last run. In every run each
+test first passed on the unchanged design, and no row gave an error or a
+time-out.
+
 ============ ==================================================================
 Outcome      Rows
 ============ ==================================================================
-caught       m01 to m08, m10 to m16, m19 to m53 except m50 below, m56 to m66
+caught       m01 to m08, m10 to m16, m19 to m49, m51 to m53, m56 to m85
 new test     m50 (``engines``, a two-way IPv6 insert where each candidate pair
-             has one poisoned way)
+             has one poisoned way), m86 (``acl_ovf``, a tie of equal
+             priorities in the ACL overflow store, which the store's port
+             table in the microarchitecture (ACL classification) gives to the
+             lowest entry, checked against the bench's own scan of the
+             entries)
 equivalent   m17, m54, m55, with the reasons and wrapper options in
              ``mutants/equivalent.tsv``
 waived       m09, m18 (``mutants/waivers.tsv``)
 ============ ==================================================================
 
-The table gives each row's outcome in its last run. Rows m01 to m64 were all
-run on their lines of the time with ``make mutants MUTANT_IDS=all``, two rows
-at a time (``MUTANT_JOBS=2``) and with a build time-out of 7,200 s
-(``BUILD_TIMEOUT=7200``). Every test first passed on the unchanged design, and
-the 64 rows gave 59 caught, 3 proved equivalent and 2 waived, with no error
-and no time-out. The runner counted 71.3 CPU minutes with the baselines, and
-``make mutants`` took 76 minutes of wall time and 71.3 CPU minutes of user and
-system time. The 8-core machine ran layouts and other builds beside it, at a
-load average of 18 to 39. The compiler cache already held most of the test
-builds, so the top-level rows that had passed the 2,400 s build time-out
-before took at most 4 CPU minutes each here, and the longest row (m62) took
-499 s of wall time.
+The rows were last run on three versions of the RTL.
 
-The stuck-slot change then moved the lines of 19 rows in wtn_ecc,
-wtn_ecc_fault, wtn_csr, wtn_cmp, wtn_arb and wtn_top. Each row followed its
-line, checked with ``git blame`` as above. We ran again, on the current lines
-of this tree, the rows of every unit that the change touched and of the units
-next to them (the ECC engine with its queue and fault units, the registers, the
-compare and its bank unit, the arbiter, the SECDED decoder and the top level),
-and the two new rows, 27 rows in all. We also ran the seven rows whose tests
-or whose design under test changed with it (m08, m16, m18, m40, m41, m58 and
-m59). Like every row in this section, these are deliberate test bugs, each
-applied to a copy and never to the product. Every test first passed on the
-unchanged design, and the outcomes are in the table below. The other 32 rows
-were not run again, because neither their units nor their tests changed and
-the constants that the change added are not used there. Their outcomes are
-those of the run of every row above.
+================================ ================================== ==========================================
+Last run                         Rows                               RTL
+================================ ================================== ==========================================
+``make mutants`` in ``.ci/run``  the 35 rows of                     this RTL
+                                 ``mutants/ci_rows.txt``
+``make mutants MUTANT_IDS=...``  m14, m15, m44, m45, m46, m63, m65  release 1.0 with the stuck window, before
+                                 and the 16 ACL rows that CI does   the ACL search path joined the units
+                                 not run
+``make mutants MUTANT_IDS=all``  the other 28 rows                  release 1.0
+================================ ================================== ==========================================
 
-===================== ============== ====================== ==================
-Rows                  Unit           Test                   Outcome
-===================== ============== ====================== ==================
-m15, m43, m44, m45    wtn_ecc        ``ecc``                caught
-m11, m14              wtn_ecc_fault  ``ecc``                caught
-m10, m46              wtn_ecc_queue  ``ecc``                caught
-m65, m66              wtn_ecc_stuck  ``ecc_stuck``          caught
-m24, m27              wtn_csr        ``csr``                caught
-m17                   wtn_csr        ``csr``                proved equivalent
-m40, m41              wtn_csr_check  ``csr``                caught
-m23, m37              wtn_cmp        ``cmp_reduced``        caught
-m39                   wtn_cmp_bank   ``cmp_reduced``        caught
-m38                   wtn_cmp_bank   ``cmp_full``           caught
-m16                   wtn_cmp_entry  ``cmp_reduced``        caught
-m35, m36              wtn_arb        ``arb_reduced``        caught
-m56, m57              wtn_secded_dec ``secded``             caught
-m60                   wtn_top        ``top_smoke_reduced``  caught
-m61, m62, m64         wtn_top        ``top_lookup_reduced`` caught
-m63                   wtn_top        ``top_ecc_reduced``    caught
-m03                   wtn_top        ``top_mgmt``           caught
-m08                   wtn_sched      ``top_smoke_reduced``  caught
-m18                   wtn_sched      ``top_smoke_reduced``  waived
-m58                   wtn_slot_pipe  ``top_smoke_reduced``  caught
-m59                   wtn_slot_pipe  ``top_lookup_reduced`` caught
-===================== ============== ====================== ==================
-
-The 34 rows gave 32 caught, 1 proved equivalent (m17) and 1 waived (m18), with
-no error and no time-out. m60 and m58 hit the cycle watchdog of
-``top_smoke_reduced``, and every other caught row failed a check of its
-testbench or a bound assertion. No row of wtn_ecc and its queue and fault
-units survived ``ecc``, so none of them needed ``ecc_stuck``. The rows ran two
-at a time (``MUTANT_JOBS=2``) with a build time-out of 7,200 s. The full-size
-rows m38 and m03 ran one after the other, each under the lock that keeps
-full-size builds apart, and the seven ran one at a time beside m03. The runner
-counted 73.0 CPU minutes with the baselines (46.3 for the 25 rows on reduced
-and unit tests, 2.5 for m38, 12.8 for m03 and 11.4 for the seven), equal to
-the user and system time of the ``make mutants`` runs, and they took 24
-minutes of wall time on the 8-core machine at a load average of 4 to 9 from
-other work. The longest row was m03 (381 CPU seconds, 216 s of wall time), and
-the two ``ecc_stuck`` rows took 81 and 80 CPU seconds.
-
-After that, every row from m01 to m66 was run again on the lines of the
-present RTL with ``make mutants MUTANT_IDS=all`` and ``MUTANT_JOBS=2``. Every
-test first passed on the unchanged design, and the 66 rows gave 61 caught, 3
-proved equivalent (m17, m54, m55) and 2 waived (m09, m18), with no error and
-no time-out, the outcomes of the table above. The runner counted 49.2 CPU
-minutes with the baselines, and the run took 21 minutes of wall time on the
-8-core machine beside a layout and the full-size synthesis, at a load average
-of 6 to 9. The compiler cache held most of the test builds.
-
-Two rows of the second draw first named a test that cannot see them. The
-four-way compare of m38 is only built with four ways, so m38 names
-``cmp_full``. m61 makes idle slots answer as maintenance responses.
-``top_smoke_reduced`` sends no commands and injects no errors, so the early
-answers the scrubber takes change nothing it checks, and m61 names
-``top_lookup_reduced``.
+Every row outside CI hits a line unchanged since its last run, by ``git
+blame``, apart from m40 and m59, whose lines the ACL change edited. Those two
+have not been run on their present lines. The units around the other lines
+have changed since their runs (the ACL search path, the reset of the
+compare's error counts and the rewrite of every matching entry of a row), and
+their outcomes are those of the RTL named above.
 
 ``scripts/mutant_equiv.py`` proves a surviving row equivalent with eqy. The
 gold side is the unit from ``rtl/`` and the gate side the mutated copy, each
@@ -684,74 +639,44 @@ in the same small wrapper at the reduced configuration. The wrapper holds
 ``rst_n`` low in the first cycle. Only its ports are matched, so the whole
 unit is one partition, and eqy's sby strategy proves it unbounded (abc
 ``&scorr`` and ``scorr`` pair the registers of the two sides, then ``pdr``).
-Both sides start with every register and RAM word at zero. We turned off eqy's
-three-valued reading of the gold side (``xprop off``), because in a run by
-hand with free start values pdr had not finished m55 after nine CPU minutes.
-The proofs for m54 and m55 run on the macro build of the default table at 256
-words (four macros). For m54 the wrapper passes read data on only in the cycle
-after a read and drives zero in every other cycle, because the RAM wrapper
-defines it only then and wtn_arb samples it there. For m55 the zero start
-covers a read of a word before its first write, which the init sweep rules
-out. For m17 every input is free after the reset. An undecided, failed or
-timed-out proof (30 minutes) leaves the row survived. Each setup was run once
-by hand, outside the make targets, against a copy with a second change that is
-not equivalent (m17 with clear_pending_reg also reset to one, m54 with the
-macro enable taking ``||``, m54 without its read window, and m55 with the m54
-change added), and eqy found a difference every time.
+Both sides start with every register and RAM word at zero, and eqy's
+three-valued reading of the gold side is off (``xprop off``). The proofs for
+m54 and m55 run on the macro build of the default table at 256 words (four
+macros). For m54 the wrapper passes read data on only in the cycle after a
+read and drives zero in every other cycle, because the RAM wrapper defines it
+only then and wtn_arb samples it there. For m55 the zero start covers a read
+of a word before its first write, which the init sweep rules out. For m17
+every input is free after the reset. An undecided, failed or timed-out proof
+(30 minutes) leaves the row survived. Each setup was also run against a copy
+with a second change that is not equivalent (m17 with clear_pending_reg also
+reset to one, m54 with the macro enable taking ``||``, m54 without its read
+window, and m55 with the m54 change added), and eqy found a difference every
+time.
 
 A row's cost is nearly all the build of its test, because every row builds its
 own copy, and the first rows of a test build it without help from the compiler
-cache. In the runs by hand with ``MUTANT_IDS`` before the run of every row, a
-unit row took 0.1 to 4 CPU minutes (the ``ecc`` test's own run is long), an
-engines row 1.5 to 3 and a ``top_smoke_reduced`` row 1 to 1.5. The run of
-every row above still used the SymbiYosys miter that eqy replaced, and m17,
-m54 and m55 were then proved again through eqy (``make mutants
-MUTANT_IDS=m17,m54,m55``), where a proof added 0.3 to 0.6 CPU minutes. A row
-on the shared top-level builds costs far more, because the testbench classes
-are compiled again for every copy, and on a loaded machine those builds can
-pass the 2,400 s build time-out (``BUILD_TIMEOUT``), which counts as an error
-and never as a catch.
+cache. A row on the shared top-level builds costs far more, because the
+testbench classes are compiled again for every copy, and on a loaded machine
+those builds can pass the 2,400 s build time-out (``BUILD_TIMEOUT``), which
+counts as an error and never as a catch.
 
-CI runs the 31 rows of ``mutants/ci_rows.txt``. Every unit file of more than
-100 lines has at least one of them, 15 are control rows, and all are on unit
-tests and ``top_smoke_reduced``. The stuck-slot unit added the 31st row (m66,
-the cheaper of its two rows), which builds the ``ecc`` bench again for
-``ecc_stuck`` as an ``ecc`` row does. Six units are driven only by the
+CI runs the 35 rows of ``mutants/ci_rows.txt``. Every unit file of more than
+100 lines of logic has at least one of them, 18 are control rows, and all are
+on unit tests and ``top_smoke_reduced``. Six units are driven only by the
 ``engines`` test (the insert and delete engines, the walk, the pick, the class
-choice and the sequencer), so six of the rows are engines rows. Where a unit
-has several caught rows on such tests, CI takes the one that rebuilt and ran
-in the least CPU time, which put m11, m33, m41 and m43 in place of m14, m32,
-m40 and m45. In CI the copies are built as ``make test COVERAGE=1`` built the
-tests (``MUTANT_COVERAGE=1``), and the runner lets one build of each test
-finish before the other rows of that test start. A copy then compiles again
-only the few C++ files that its row changes and takes the rest from the
-compiler cache of the test run. The 36 rows of the units with a choice were
-first run this way with ``MUTANT_IDS``, one at a time, and each was caught or
-proved equivalent (m54, m55). A row that changes more of the generated code
-costs more, so in that run m20 and m32 took about 115 CPU seconds each against
-23 to 49 for the other engines rows. In a ``.ci/run`` on a clean clone with an
-empty compiler cache, four rows at a time on an 8-core machine at a load
-average of about 5, the 30 rows before m66 took 9.7 CPU minutes with the
-baselines and 2.4 minutes of wall time, and gave 29 caught and 1 proved
-equivalent (m55). In the last ``.ci/run`` on a clean clone the 31 rows took
-6.7 CPU minutes and ``make mutants`` passed. The rows on
+choice and the sequencer), so six of the rows are engines rows. m66 builds the
+``ecc`` bench again for ``ecc_stuck``, as an ``ecc`` row does. Where a unit
+has several caught rows on such tests, CI takes the one that rebuilds and runs
+in the least CPU time. In CI the copies are built as ``make test COVERAGE=1``
+built the tests (``MUTANT_COVERAGE=1``), and the runner lets one build of each
+test finish before the other rows of that test start. A copy then compiles
+again only the few C++ files that its row changes and takes the rest from the
+compiler cache of the test run. In the last ``.ci/run`` the 35 rows gave 34
+caught and 1 proved equivalent (m55), each row took 4 to 141 CPU seconds, and
+the run took 16.5 CPU minutes with the baselines. The rows on
 ``top_lookup_reduced``, ``top_ecc_reduced``, ``top_mgmt``, ``cmp_full`` and
 ``engines_full`` and the other engines rows run with ``make mutants
 MUTANT_IDS=all``.
-
-The ACL leaf units joined the table with their unit tests, in one draw of 20
-rows over their thirteen files (``scripts/mutants_draw.py 20 --per-unit``,
-m67 to m86, 10 control and 10 data), committed before any run. Each row is
-on the full-size unit test of its file (acl_key, acl_class, acl_rule or
-acl_ovf), since some faults of an IPv4 width only show where V4_BITS is less
-than V6_BITS. The first run, ``make mutants`` with these IDs, caught 19 and
-left m86 alive. m86 makes a later entry of the ACL overflow store win a tie
-of equal priorities, which the interface specification allows, but the
-store's own port table (design, ACL classification) gives the lowest entry,
-so the acl_ovf bench now checks that rule by its own scan of the entries, and
-m86 is caught. Four of the rows, one for each ACL file of more than 100
-lines of logic (m73, m77, m81, m83), joined the CI rows, which makes 35 with
-18 control rows.
 
 Cover points
 ------------
@@ -852,7 +777,7 @@ reset in every state of ``wtn_cmd`` (6)          cmd       top_cover_reset
 reset in every state of ``wtn_ecc`` (6)          ecc       top_cover_reset
 ================================================ ========= ==========================================
 
-The older points in the unit checkers (a bank write after a read of its set,
+The points in the unit checkers (a bank write after a read of its set,
 back-to-back bank reads, a forced maintenance cycle, a long grant wait, a
 spent repair turn, the repair agent held, a full result credit, a checked
 move and a checked occupancy) are hit by most reduced top-level tests.
@@ -888,8 +813,8 @@ are listed but not required.
 * lines or branches in total are below 90%;
 * a cover point was never hit, or an illegal bin was hit;
 * an exclusion matches no point, or an excluded line or branch was reached;
-* a test of the run left no data file. A failing test listed in
-  ``doc/known_issues.rst`` is named in the report and left out of the figures,
+* a test of the run left no data file. A failing test listed in the known
+  issues (Failing tests) is named in the report and left out of the figures,
   because Verilator writes no data after ``$fatal``.
 
 Every exclusion is one line of ``dv/coverage/exclusions.txt`` with the file,
@@ -900,27 +825,31 @@ counters never move at run time. The default arms of the state cases of ``wtn_cm
 ``wtn_ecc`` and ``wtn_eng_seq`` are reached only from codes 6 and 7 of their
 3-bit state registers, which no transition assigns and reset clears.
 
-The figures below were taken by the last CI run of ``make test COVERAGE=1``
-and ``make coverage COVERAGE_REUSE=1`` on seed 1 over the 54 runs of ``make
-test``, at both configurations (the two runs of the ACL model's self-test
-reach no RTL). Every unit not
-in the table reached 100% of its lines and branches. The SECDED encoder and
-the skew have no points left after the exclusions, and ``wtn_cmp_entry``,
-``wtn_ovf_level`` and ``wtn_popcount`` are continuous assignments with no
-points at all. All 222 cover points were hit.
+The figures below were taken by ``make test COVERAGE=1`` and ``make coverage
+COVERAGE_REUSE=1`` in the last ``.ci/run``, on seed 1 over the 81 runs of
+``make test`` at both configurations (the two runs of the ACL model's
+self-test reach no RTL). Every unit not in the table reached 100% of its lines
+and branches. The SECDED encoder, the skew and the ACL set function have no
+points left after the exclusions, and ``wtn_cmp_entry``, ``wtn_ovf_level``,
+``wtn_popcount``, ``wtn_acl_mask``, ``wtn_acl_match``, ``wtn_acl_range``,
+``wtn_cmp_acl``, ``wtn_prefix_care`` and ``wtn_prio_level`` have no points at
+all. All 226 cover points were hit.
 
 =============== =============== ================ =====================================
 Unit            Lines           Branches         Unreached
 =============== =============== ================ =====================================
-wtn_del         313/321 (97.5%) 92/94 (97.9%)    the step after a key-row write when
-                                                 more rows or an overflow entry remain
+wtn_del         392/396 (99.0%) 118/119 (99.2%)  the overflow write after a key-row
+                                                 write, for a copy held both in a
+                                                 row and in the overflow store
 wtn_ecc         281/284 (98.9%) 83/86 (96.5%)    the lost-fault count saturating, an
                                                  init-sweep request waiting for its
                                                  grant, a bank-row response that is
                                                  not OK
-wtn_ins         262/262 (100%)  79/80 (98.8%)    the walk step writing its final row
-total           2568/2579       946/952
-                (99.6%)         (99.4%)
+wtn_ins         292/292 (100%)  93/94 (98.9%)    the walk step writing its final row
+wtn_slot_pipe   205/207 (99.0%) 37/39 (94.9%)    the FLUSH_ACL arms of the ACL flush
+                                                 register, which no agent issues yet
+total           3085/3094       1110/1117
+                (99.7%)         (99.4%)
 =============== =============== ================ =====================================
 
 Running
@@ -933,14 +862,16 @@ and the result seen.
 
 ``make regress`` runs every registered test, both those of ``make test`` and
 the longer or duplicate runs listed as REGRESS_ONLY in the Makefile, which CI
-leaves out for time. These are the full-size ``top_smoke`` (CI runs
-``top_smoke_reduced``), the full-size churn, floods, fills and hard-fault
-churn, the directed full-size walks other than the two chain walks, the
-``engines_full``, ``cmp_full``, ``ovf_full``, ``cmd_reduced`` and
-``csr_reduced`` unit runs, the reduced runs of the five ACL unit tests
-(acl_hash, acl_class, acl_rule, acl_ovf and acl_key, whose full-size runs CI
-keeps because the ACL mutant rows use them), and the runs on other seeds
-below.
+leaves out for time. These are every top-level test on the full-size build of
+``dv/tests/top_tests`` (FULL_TOP_TESTS in the Makefile), the full-size
+``top_smoke`` and ``top_hard_churn``, the directed full-size walks other than
+the two chain walks, the ``engines_full``, ``cmp_full``, ``ovf_full``,
+``cmd_reduced`` and ``csr_reduced`` unit runs, the full-size ``acl_ins`` and
+``acl_del`` runs, the reduced runs of the five ACL unit tests (acl_hash,
+acl_class, acl_rule, acl_ovf and acl_key, whose full-size runs CI keeps
+because the ACL mutant rows use them), and the runs on other seeds below.
+Every test of FULL_TOP_TESTS has its reduced run in ``make test``, apart from
+the four-way fill, which has none.
 
 Every test runs on seed 1, which ``scripts/run_test.sh`` passes as
 ``+verilator+seed+1``. ``make regress`` also runs the random full-size
@@ -950,9 +881,8 @@ top_lookup, top_churn, top_corner, top_ecc, top_flood, top_flood_defaults,
 top_flood_scrub, top_hard_churn and top_stuck. Each adds
 ``+verilator+seed+N`` after the test's own arguments, and Verilator takes the
 last seed it is given, so the runs share the builds of seed 1. A failure seen
-on one of these seeds is repeated with ``TESTS_ONLY=<test>_seedN``. The
-sixteen runs of the first eight passed on the RTL of release 1.0, and
-top_stuck joined the list after them.
+on one of these seeds is repeated with ``TESTS_ONLY=<test>_seedN``. None of
+these 18 runs has been made on this RTL.
 
 The make targets of this plan expect these tools on the path: Verilator 5.052
 with verilator_coverage, slang, Icarus Verilog 13, Yosys with read_slang,
@@ -963,38 +893,31 @@ Continuous integration
 ----------------------
 
 CI runs ``.ci/run``, which calls ``make lint``, ``make elab``,
-``make test COVERAGE=1``, ``make coverage COVERAGE_REUSE=1``,
+``make budgets``, ``make test COVERAGE=1``, ``make coverage COVERAGE_REUSE=1``,
 ``make mutants`` and, beside the mutants, ``make formal``. So CI runs the
 tests of ``make test`` on seed 1 and none of the REGRESS_ONLY runs of
 Running, the 35 mutant rows of ``mutants/ci_rows.txt`` (see Mutants), and the
 proofs of ``make formal`` but not those of ``make formal-long`` (see Proofs).
 
-The last ``.ci/run`` ran on a clean clone with an empty HOME, on the 8 cores
-of an otherwise idle machine. It ended with 66 passed and 0 failed and took
-18.8 minutes of wall time. Its steps took the CPU time below, as ``.ci/run``
-prints it.
+The last ``.ci/run`` of this tree was held to two cores, beside two layouts
+and the full-size synthesis. It ended with 87 passed and 0 failed (the 81
+runs of ``make test`` and the six other steps) and took 36.4 minutes of wall
+time, past the half hour that CI aims at (see the known issues). Its steps
+took the CPU time below, as ``.ci/run`` prints it, and the 66.8 CPU minutes
+of the whole run are within our own limit of 100.
 
 ========== ========================================
 Step       CPU minutes
 ========== ========================================
-lint       2.5
-elab       0.9
-test       81.8
+lint       1.7
+elab       0.6
+budgets    0.4
+test       41.8 (81 runs)
 coverage   0.0
-mutants    17.0 (35 rows)
-formal     10.4
-whole run  112.6 (user and system time of the run)
+mutants    16.5 (35 rows)
+formal     5.8 (10 proofs)
+whole run  66.8 (user and system time of the run)
 ========== ========================================
-
-That is past our own limit of 100 CPU minutes. The proofs of ``make formal``
-are the same as in the release's last run, which took 4.4 CPU minutes for
-them and 52.2 for the whole run on the machine of that time, so most of the
-rise is this machine's slower CPU time and not the added tests (the ten ACL
-unit runs took about 50 CPU seconds each on a quiet machine, and the reduced
-five have since moved to ``make regress``). A run two runs earlier, beside
-two full-size fills and two flood builds at a load of up to 20, took 23.4
-minutes and 115.0 CPU minutes, and one beside two niced simulations 17.5
-minutes and 107.1. No run held to two cores was made on this tree.
 
 
 ACL classification
@@ -1327,8 +1250,9 @@ The ACL leaf units have testbenches of their own, and the testbenches of the
 units that gained ACL logic have ACL cases. Every expected value comes from
 the ACL model or from a model in the testbench. The last column gives the
 sizes that ``make test`` runs, and ``make regress`` runs the other size too
-where the unit has one (``cmp_full``, ``csr_reduced``, ``cmd_reduced`` and the
-reduced runs of the five leaf tests).
+where the unit has one (``cmp_full``, ``csr_reduced``, ``cmd_reduced``, the
+full-size ``acl_ins`` and ``acl_del`` and the reduced runs of the five leaf
+tests).
 
 ========== ====================================================== ==============
 Bench      ACL cases                                              make test
@@ -1354,13 +1278,13 @@ acl_ovf    wtn_acl_ovf against the model: write, read, update,    full
            scan of the entries, the lowest entry on a tie, an
            operation in the cycle after a search of its entry,
            the live count, and reset
-acl_ins    wtn_ins on ACL_INSERT against a responder: one ACL_KEY both
+acl_ins    wtn_ins on ACL_INSERT against a responder: one ACL_KEY reduced
            read and one write or NOP for every insert, placement
            in a free candidate set, spill, FULL, EXISTS in a bank
            and in the store, poisoned ways, near identities,
            random rules with backpressure, reset in mid-insert,
            and a route INSERT after ACL commands
-acl_del    wtn_del on ACL_DELETE and ACL_MODIFY in banks, the     both
+acl_del    wtn_del on ACL_DELETE and ACL_MODIFY in banks, the     reduced
            store and both, NOT_FOUND beside near identities,
            corrected and uncorrectable ways, FLUSH_VRF reading
            and writing no ACL bank, READ_SLOT and WRITE_SLOT of
@@ -1457,16 +1381,13 @@ occupancy              ACL_OCC of every class against a         nothing
 Cost in CI
 ~~~~~~~~~~
 
-In the ``.ci/run`` of the release tree before the ACL model was added, the
-test step took 35.6 CPU minutes for its 52 runs, and the whole run 48.4 CPU
-minutes and 8.7 minutes of wall time. For the runs nearest to the ACL tests
-the runner printed top_lookup 273 s, top_lookup_reduced 211 s,
-top_churn_reduced 190 s, top_corner 141 s, top_reset 91 s, top_ecc 36 s,
-top_mgmt 36 s and model 18 s. These are wall times from the start of the
-run's build, or of its wait for the shared build, to the end of the run, so
-they overstate the runs alone. The ACL runs of ``make test`` have not been
-timed on their own yet. Each must stay below the runner's run limit of 300 s,
-and a run that comes near it is shortened in its saturated phase first.
+In the last ``.ci/run`` the reduced top-level ACL runs took 0 to 2 s each
+once the shared reduced build was made, and the ACL unit runs of ``make test``
+20 to 65 s each with their builds (``acl_ins_reduced`` the longest). These
+are the wall times that the runner prints, from the start of a run's build,
+or of its wait for the shared build, to the end of the run. Each run must stay
+below the runner's run limit of 900 s (RUN_TIMEOUT in the Makefile), and a run
+that comes near it is shortened in its saturated phase first.
 
 Later figures
 ~~~~~~~~~~~~~
@@ -1528,18 +1449,24 @@ ACL figures
 Figure                               Source          Limit                  Measured by (test, make target)
 ==================================== =============== ====================== ==============================================
 latency of both results              use case 1      12 cycles              every top-level test (``make test``)
-accepts per 16 cycles, ACL updates   use case 1      at least 15            top_acl (``make test``); top_acl_churn_long
+accepts per 16 cycles, ACL updates   use case 1      at least 15            top_acl_reduced (``make test``), top_acl
+                                                                            (``make regress``); top_acl_churn_long
                                                                             (``make churn``) is not built
 ACL results against the model        use case 1      every result           every top-level test
 maintenance cycles per ACL_INSERT    Bounds          at most 19             the engine checker in every top-level test,
-                                                                            acl_ins (``make test``)
+                                                                            acl_ins_reduced (``make test``), acl_ins
+                                                                            (``make regress``)
 ACL command time                     Bounds          stated bound           not measured yet
 FLUSH_ACL time                       Bounds          4,728 (4,099 + n) + 48 not built
                                                      cycles
 FULL in the example layout           DR11            none                   not checked yet
-range seen after a checker write     Range checkers  old up to B - 4, new   top_acl_checker, top_acl_path (``make test``)
-                                                     from B
-ACL repair time                      use case 4      4,096 cycles           top_acl_flip, top_acl_path (``make test``);
+range seen after a checker write     Range checkers  old up to B - 4, new   top_acl_checker_reduced,
+                                                     from B                 top_acl_path_reduced (``make test``),
+                                                                            top_acl_checker, top_acl_path
+                                                                            (``make regress``)
+ACL repair time                      use case 4      4,096 cycles           top_acl_flip_reduced, top_acl_path_reduced
+                                                                            (``make test``), top_acl_flip,
+                                                                            top_acl_path (``make regress``);
                                                                             top_acl_flood is not built
 maintenance cycles per ACL op        use case 2      at most 20             top_acl_churn, not built
 cycles per ACL op                    use case 2      at most 320            top_acl_churn, not built
@@ -1547,7 +1474,8 @@ first FULL, ACL dense fill           use case 3      at least 85%           top_
                                                                             not built
 ACL_OCC and ACL_OVF_COUNT            use case 5      equal to the backdoor  within the model's bounds in top_acl,
                                                                             top_acl_directed, top_acl_ovf and top_acl_flip,
-                                                                            exact in top_acl_path (``make test``); the
+                                                                            exact in top_acl_path_reduced (``make test``)
+                                                                            and top_acl_path (``make regress``); the
                                                                             backdoor count is not written
 ==================================== =============== ====================== ==============================================
 
@@ -1687,31 +1615,3 @@ CI takes the cheapest caught row of every ACL unit of more than 100 lines, and
 lines the ACL change moves follow their lines as before. This draw has not been
 made yet. The 20 rows of the ACL leaf units (m67 to m86, under Mutants) came
 from a draw of their own.
-
-Design review cases
-~~~~~~~~~~~~~~~~~~~
-
-===== ========================================================================
-Case  Covered by
-===== ========================================================================
-DR10  ``csr``: ACL classes of one to three banks set their STATUS[19:16] bit
-      and a class of four clears it. Every ``top_acl`` run checks the bits of
-      its layout against the model after the enable, those of ACL classes 1
-      and 3 in the example layout. The dense fill of a four-bank class, which
-      must reach 85% from an empty ACL overflow store, and the fill of a
-      two-bank class that shows its bit come with the move search and are not
-      built yet
-DR11  ``top_acl`` and ``top_acl_reduced``: the common shapes in 48 and 4
-      tables, every completion within the model's bounds (OK is required while
-      the ACL overflow store certainly has room), and ACL_OCC and
-      ACL_OVF_COUNT within the model's bounds. ``acl_hash`` checks every
-      bank's set over the whole fixed material against the independent
-      vectors, and ``acl_key`` and ``acl_class`` check the material and the
-      class choice against the model. The check that no insert completes FULL
-      in the example layout is not written yet
-DR12  ``top_acl_checker`` and ``top_acl_checker_reduced``: the checker rewrite
-      of DR12 under saturating searches, every result within the old or the
-      new range and never a mix. ``top_acl_path`` repeats it on rules written
-      by WRITE_SLOT, and ``csr`` checks that range_cfg changes whole in cycle
-      B
-===== ========================================================================
