@@ -9,13 +9,11 @@ slots in parallel and picks the longest matching length, so it takes the same
 12 cycles whatever the table holds. Inserts, deletes and modifies borrow
 single pipeline cycles, at most one in 16 while searches saturate the port.
 
-This is release 1.0 (register VERSION reads 1.0) with later fixes and the
-first part of ACL classification. One of the fixes lets a remembered repair expire
-after the stuck window, so a much later flip of a repaired bit is corrected
-in place. ACL classification, specified for version 1.1, now runs beside
-every search: banks owned by ACL classes are read with the ACL key in the
-search's own slot, and each result carries the highest-priority matching rule
-at the same constant latency. Its registers, ACL_INSERT, ACL_DELETE and
+Register VERSION reads 1.0. The RTL holds release 1.0 and the first part of
+ACL classification, which is specified for version 1.1 and runs beside every
+search. Banks owned by ACL classes are read with the ACL key in the search's
+own slot, and each result carries the highest-priority matching rule at the
+same constant latency. Its registers, ACL_INSERT, ACL_DELETE and
 ACL_MODIFY work. Two parts are not built yet: an ACL_INSERT that finds no free
 set goes straight to the ACL overflow store, with no displacement walk, and
 FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
@@ -70,12 +68,12 @@ FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
   their fixed material and a per-bank GF(2) set function, two pools of range
   checkers, a rule compare in every bank owned by an ACL class, a 32-entry
   ACL overflow store, and priority arbitration beside the length arbitration,
-  so both results leave together after 12 cycles. ACL_INSERT (into a free set
-  of the rule's class, else the ACL overflow store), ACL_DELETE and
-  ACL_MODIFY on s_cmd, READ_SLOT and WRITE_SLOT of ACL banks and the ACL
-  overflow store, and the ACL class, checker, occupancy and counter
-  registers. Memory errors in ACL banks raise acl_error and are repaired as
-  in route banks.
+  so both results leave together after 12 cycles. s_cmd takes ACL_INSERT
+  (into a free set of the rule's class, else the ACL overflow store),
+  ACL_DELETE and ACL_MODIFY, and READ_SLOT and WRITE_SLOT reach ACL banks and
+  the ACL overflow store. The ACL class, checker, occupancy and counter
+  registers are on s_axil. Memory errors in ACL banks raise acl_error and are
+  repaired as in route banks.
 - SymbiYosys proofs of the five properties of the requirements at the reduced
   size, within the limits in the known issues, each also a concurrent SVA
   property in a bound checker. Line, branch and cover-point coverage, and 86
@@ -91,13 +89,13 @@ FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
 | `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points over `make test COVERAGE=1`; fails below 90%, on an unhit cover point, on an exclusion that matches nothing or on a missing data file; `COVERAGE_REUSE=1` reports on the run just made |
 | `make lint` | Verilator `-Wall` with its Verilog-2005 grammar and slang on the full, reduced and macro builds, Icarus `-g2005` at the reduced size with and without the macros, and slang on every test harness |
 | `make elab` | Yosys `read_slang` of the whole design at the reduced and full sizes; fails on a latch, a combinational loop, an undriven or multiply driven net, or an initial value |
-| `make formal`, `make formal-long` | the SymbiYosys proofs of CI under `dv/formal`, and the longer proofs and cover runs under `dv/formal/*/long` (outside CI); an undecided or timed-out proof fails; `make formal` ends with `N passed, N failed` |
+| `make formal`, `make formal-long` | the SymbiYosys proofs of CI under `dv/formal`, and the longer proofs and cover runs under `dv/formal/*/long` (outside CI). An undecided or timed-out proof fails, and `make formal` ends with `N passed, N failed` |
 | `make mutants` | applies mutant rows of `mutants/table.tsv` to a copy of `rtl/` and runs each row's test (the rows are deliberate test bugs, never applied to the product); CI runs the rows of `mutants/ci_rows.txt`, `MUTANT_IDS=all` runs every row |
 | `make churn` | the churn of the requirements in full, 20,000 operations at full size (outside CI); `CHURN_TIMEOUT` sets its run limit, an hour by default |
 | `make fill` | the four full-size dense fills one insert at a time, for the exact occupancy of the first FULL (outside CI) |
 | `make flood` | the scrub pass at the reset rate under the full-size memory-error flood, about two million cycles (outside CI) |
 | `make budgets` | checks that the boundary budgets of `syn/constraint.sdc`, by which each unit is laid out alone, add up over every connection of `wtn_top` at the pnr size |
-| `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, about half an hour and 5 GB on a quiet machine (outside CI); `SYNTH_UNITS="wtn_cmp ..."` times units alone |
+| `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, 58 minutes at a peak of 7.6 GB on two cores (outside CI). `SYNTH_UNITS="wtn_cmp ..."` times units alone |
 | `make synth-pnr`, `make synth-units`, `make synth-units-pnr` | ASAP7 synthesis and timing of the whole design at the make pnr size, and a generic Yosys cell count of every unit at the full and the pnr size |
 | `make pnr` | the OpenROAD flow on every unit at the pnr size, `PNR_JOBS` units side by side, and `scripts/pnr_report.py` on all thirteen (outside CI) |
 | `make gatesim` | the gate-level checks of the pnr-size netlist of `make synth-pnr`: `gate-rtl` (top_smoke on the RTL as synthesis reads it), `gate-smoke` (top_smoke on the netlist, its cells as their Liberty functions, in Verilator) and `gate-reset` (Icarus, the platform's cell models, from unknown state); `make gate-equiv` runs the netlist-against-RTL check outside it |
@@ -106,8 +104,8 @@ CI runs `.ci/run`, which installs what it needs and calls `make lint`,
 `make elab`, `make budgets`, `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1`,
 `make mutants` and, beside the mutants, `make formal`, and prints its wall
 and CPU time. What CI leaves out and the tools that the targets expect are in
-the test plan (`doc/verification.rst`), synthesis and layout in the sign-off
-notes (`doc/signoff.rst`). The design is in `rtl/`, its tests and proofs in
+the verification plan (section Running), synthesis and layout in the physical
+sign-off. Both are in `doc/`. The design is in `rtl/`, its tests and proofs in
 `dv/`, the flow setup in `syn/`, and builds go under `build/` (or `BUILD_DIR`).
 
 ## Measured results
@@ -131,23 +129,23 @@ the units (release 1.0 with the stuck window); see the known issues.
 | First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 89.37% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 90.55% (75.98%), two-way IPv6 class on three banks 88.34% (70.69%), one IPv4 table in VRFs 0 to 63 91.15% (78.54%); every FULL printed with its prefix and the occupancy | `make fill`, top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact |
 | Maintenance cycles for one copy of an insert, walk included | at most 19 (specification) | 19 for copy 0 of a two-copy route walking 8 deep, 288 cycles under one slot in 16 | `make regress`, engines_full |
 | Single-bit flip corrected in place | within 4,096 cycles, under a flood counted from the reporting read as the specification does (the known issues give the case of a dropped report) | worst 360 cycles; 2,162 with every repair queue full at saturating load; 2,539 under a flood with commands and saturating searches, 3,122 with the scrubber at rate 64, both floods flipping a repaired bit again once its stuck window has passed (327 and 629 times); the same bit of a hot slot flipped twice 4,099 cycles apart repaired 27 and 33 cycles after its first read, with no STUCK entry | `make regress`, top_ecc, ecc (unit), top_flood, top_flood_scrub, top_ecc_window |
-| Double-bit error in a bank slot or a default entry | enters the fault queue with bank, set and way | one FAULT_HEAD entry of the uncorrectable kind with the bank, set and way of the slot, for a slot of a hot route with commands running and for an IPv6 default entry (bank NUM_BANKS + 1, the VRF as set). Repair leaves the slot as it is, and WRITE_SLOT or a new default rewrites it | `make test`, top_ecc |
+| Double-bit error in a bank slot or a default entry | enters the fault queue with bank, set and way | one FAULT_HEAD entry of the uncorrectable kind with the bank, set and way of the slot, for a slot of a hot route with commands running and for an IPv6 default entry (bank NUM_BANKS + 1, the VRF as set). Repair leaves the slot as it is, and WRITE_SLOT or a new default rewrites it | `make regress`, top_ecc |
 | Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 12,412 (two copies), DELETE 4,141 (one copy), MODIFY 4,139 (one copy), over 576 commands | `make regress`, top_flood |
 | FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,483 cycles over 119 rows idle, 134,478 over 99 rows loaded, every stuck way in the fault queue; reduced: 208 idle, 494 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
-| Commands with stuck bits in route rows and defaults (and, reduced, the scrubber) under saturating searches, closed by a FLUSH_VRF | every command within its stated bound, the flush within 4,728 (4,101 + n) + 48 cycles at full size | reduced, 3,000 operations: longest INSERT 1,500, DELETE 925, MODIFY 876 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 604 against 12,968. Full size, 100 operations: closing flush 146,112 of 20,226,432 cycles on seed 1 (1,137,058 before the stuck-slot rule), 145,836 and 146,640 on seeds 2 and 3; longest INSERT 252, DELETE 141, MODIFY 124 cycles; at least 15 searches in all 154,586 16-cycle windows; 145,810 results checked | `make test`, top_hard_churn_reduced; `make regress`, top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3 |
-| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 92, DELETE 60, MODIFY 44 cycles with and without the stuck bit in both cases (341 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 55,092 windows; on seeds 2 and 3 the same with and without the stuck bit (worst INSERT 172 on both) | `make test`, top_stuck; `make regress`, top_stuck_seed2, top_stuck_seed3 |
+| Commands with stuck bits in route rows and defaults (and, reduced, the scrubber) under saturating searches, closed by a FLUSH_VRF | every command within its stated bound, the flush within 4,728 (4,101 + n) + 48 cycles at full size | reduced, 3,000 operations: longest INSERT 1,500, DELETE 925, MODIFY 876 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 604 against 12,968. Full size, 100 operations: closing flush 146,112 of 20,226,432 cycles on seed 1, 145,836 and 146,640 on seeds 2 and 3; longest INSERT 252, DELETE 141, MODIFY 124 cycles; at least 15 searches in all 154,586 16-cycle windows; 145,810 results checked | `make test`, top_hard_churn_reduced; `make regress`, top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3 |
+| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 92, DELETE 60, MODIFY 44 cycles with and without the stuck bit in both cases (341 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 55,092 windows; on seeds 2 and 3 the same with and without the stuck bit (worst INSERT 172 on both) | `make regress`, top_stuck, top_stuck_seed2, top_stuck_seed3 |
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,858 flips (6,451 of them a repaired bit flipped again after its stuck window) and 11,533 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,084 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,472 cycles after its reporting read; fault queue empty at the end. Seeds 2 and 3 pass too (pass end 1,046,836 to 1,046,871 and 1,047,309 to 1,047,328, worst repair 2,453 and 2,466) | `make flood`, top_flood_scrub_long and its seeds 2 and 3 |
-| Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes: /0 defaults of both families inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window; FLUSH_VRF under searches; READ_SLOT against the backdoor and of every overflow entry against the model; CLASS_OCC of every class against a backdoor count of valid slots, also after DELETE and MODIFY of a route whose copies WRITE_SLOT stored beside its entry | `make test`, top_corner, top_mgmt, top_copies |
+| Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes: /0 defaults of both families inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window; FLUSH_VRF under searches; READ_SLOT against the backdoor and of every overflow entry against the model; CLASS_OCC of every class against a backdoor count of valid slots, also after DELETE and MODIFY of a route whose copies WRITE_SLOT stored beside its entry | `make regress`, top_corner, top_mgmt, top_copies; `make test`, top_corner_reduced, top_mgmt_reduced, top_copies_reduced |
 | Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.7% of lines (3,085 of 3,094) and 99.4% of branches (1,110 of 1,117) over the 81 runs of `make test` at both configurations, 226 of 226 cover points hit, on this RTL's tests built for coverage | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
-| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors; the 29 rows of the ecc, top_ecc and ACL tests and the two stuck-slot rows were run on this RTL and the rest on the release RTL, whose lines they hit unchanged | `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
+| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. The 35 rows of CI ran on this RTL (34 caught, m55 proved equivalent) and the others on earlier RTL, as the verification plan gives in section Mutants | `make mutants` in CI, `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
 | ACL results against the reference model, both sizes | every LPM and ACL result checked, latency constant | top_acl (500 rules in 48 tables, 400 ACL operations, mixed with routes, saturating searches) and its directed, checker, overflow, flip and reset cases pass at full and reduced size; both results at 12 cycles | `make regress`, top_acl, top_acl_directed, top_acl_checker, top_acl_ovf, top_acl_flip, top_acl_reset; `make test`, their reduced runs |
-| Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 runs of CI pass (4.4 CPU minutes in the last `.ci/run`); the delete engine's limit is also proved at four banks, and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes); depths and abstractions in `doc/verification.rst` | `make formal`, `make formal-long` |
-| CI time | aims at half an hour | 36.4 minutes and 66.8 CPU minutes (test 41.8, mutants 16.5 for 35 rows, formal 5.8), held to two cores beside two layouts and the full-size synthesis, 87 passed, 0 failed | `.ci/run` |
-| Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 657,188 cells and 885,014.7 um2 with 544 macros, worst setup slack +634.1 ps at WC before placement (`s_search_valid` to `s_search_ready`), no failing path (worst paths in `doc/signoff.rst`) | `make synth` |
+| Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 proofs of CI pass. `make formal-long` also proves the delete engine's limit at four banks and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes), on the RTL of release 1.0. Depths and abstractions are in the verification plan, section Proofs | `make formal`, `make formal-long` |
+| CI time | aims at half an hour | 36.4 minutes and 66.8 CPU minutes, held to two cores beside two layouts and the full-size synthesis, 87 passed, 0 failed (every step in the verification plan, section Continuous integration) | the CI script `.ci/run` |
+| Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 657,188 cells and 885,014.7 um2 with 544 macros, worst setup slack +634.1 ps at WC before placement (`s_search_valid` to `s_search_ready`), no failing path (worst paths in the physical sign-off, section Results) | `make synth` |
 | Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (167,686 cells, 37,674.2 um2, 24 macros, worst setup slack +390.9 ps under the block's port budgets) passes top_smoke against the reference model (3,135 searches, 0 errors), and every control output is known 4 cycles after reset from unknown state | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset) |
 | Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks: ten of the thirteen units routed, each meeting every criterion (wtn_sched, wtn_cmd, wtn_arb, wtn_ecc, wtn_csr, wtn_del, wtn_key, wtn_cmp, wtn_ins and wtn_ovf); wtn_bank, wtn_slot_pipe and wtn_acl_ovf not laid out again under these budgets yet, so the block's layout is not signed off (see the known issues); worst setup slack +164.3 ps (wtn_csr, WC), worst hold slack +7.0 ps (wtn_arb, BC); every unit's figures in `doc/signoff.rst` | `make pnr-unit-<unit>`, `scripts/pnr_report.py`, `make budgets` |
 
 The known issues, from failing tests to departures from the requirements,
-stand in one list in `doc/known_issues.rst`.
+stand in one list, the Known issues in `doc/`.
