@@ -17,12 +17,13 @@ when it passes again.
 ========================= ==================================================
 Test                      Reason
 ========================= ==================================================
-top_acl_path              Full size, ``make regress`` only. It failed with
-                          its class writes refused (SLVERR), the symptom of
-                          the plusarg fault that also started top_acl in the
-                          same simulation. The fix passes at the reduced
-                          size, but the full-size run was built before it
-                          and has not been run again.
+top_acl_path              Full size, ``make regress`` only. Its last run
+                          failed with its class writes refused (SLVERR),
+                          because ``+top_acl_path`` also started top_acl in
+                          the same simulation. top_acl now ignores that
+                          plusarg, and top_acl_path_reduced passes in
+                          ``make test``. The full-size run has not been made
+                          since.
 ========================= ==================================================
 
 Features not yet built
@@ -91,9 +92,8 @@ Departures from the requirements
 
 - The skewed index XORs the set index with the folded VRF and fixed tag mixed
   by a per-bank matrix over GF(2), of which the requirements' rotation is one
-  case, because rotations of one fold left the two-way IPv6 fill at 83% and
-  one table in 64 VRFs at 59% to 70% (top_fill_v6s, top_fill_vrf and their
-  ``make fill`` runs, on the RTL before the change, design review R13).
+  case, because rotations of one fold leave the two-way IPv6 fill and one
+  table in 64 VRFs well below 85% (design review, R13).
 - A single-bit flip is corrected within 4,096 cycles of the read that reports
   it only while its bank's repair queue has room. A report dropped on a full
   queue waits for the next read of the row, and top_flood measures the figure
@@ -118,13 +118,16 @@ Departures from the requirements
   delete cleared, and searches then hit it without the error flag. The flush
   reports such a slot, but the testbench does not compare results read
   through it.
+- The last ``.ci/run`` took 36.4 minutes of wall time, past the half hour
+  that CI aims at. It was held to two cores beside two layouts and the
+  full-size synthesis (verification plan, Continuous integration).
 
 Proof limits
 ------------
 
 - The walk proof (proof 1) runs the insert engine against a model of two
   banks to depth 38, which covers walks of up to four moves. Its depth-62
-  task, which covers all eight, was run once outside CI. Its tasks for an IPv4
+  task, which covers all eight, was run once by hand. Its tasks for an IPv4
   class with expanded copies, for two-way IPv6 entries and for another place
   of the route (depth 20 each) are not run by any make target.
 - The command bound (proof 3) is composed from proved parts. The delete
@@ -136,10 +139,11 @@ Proof limits
   empty banks (depth 28) one INSERT completes and the next command starts.
   From a table holding a one-copy route, its DELETE completes and leaves no
   copy within depth 26 (slot_leak_resident, ``make formal-long`` only). A
-  route of two copies is not complete within that depth, and an INSERT then a
-  DELETE in one trace was undecided at step 31. That
-  every copy of a committed route is present is proved within slot_leak's
-  depth and asserted by the leak checker in every top-level test.
+  route of two copies is not complete within that depth. An INSERT then a
+  DELETE of one route in one trace needs about 48 cycles, and a run of it
+  outside the make targets passed steps 0 to 30 and left step 31 undecided.
+  That every copy of a committed route is present is proved within
+  slot_leak's depth and asserted by the leak checker in every top-level test.
 
 Weaknesses
 ----------
@@ -153,7 +157,6 @@ Weaknesses
   class, so no test reaches it.
 - The FLUSH_ACL arms of wtn_slot_pipe's ACL flush register are not reached by
   any test, because no agent issues the flush yet.
-
 - An insert of n copies costs at least 2n + 2 maintenance cycles and at most
   20n, because the pending register is set and cleared and a copy may walk.
   Under an unbroken flood of repairs a 256-copy INSERT may take up to 2.6
