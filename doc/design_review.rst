@@ -3,18 +3,19 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
-through it and reported the faults they could show. A second review of the
-plan added the cases R1 to R6. The insert engine and its displacement walk
-were reviewed in the same way, which added R7 to R12. R13 to R16 are faults
-found later in the dense-fill results and in the known-issues list, fixed in
-the same way, and R17 to R20 come from a review of disabled searches and of
-slots with stuck bits. DR9 comes from a review of the stuck-slot rule that
-now fixes R20. R21 is a fault of the gate-level simulation and R22 a fault of
-the layout constraints, found when make gatesim and make pnr failed. R30 to
-R32 are faults of the RTL and of the layout constraints found by a later
-review of the sign-off. Each row
-gives the failing case, its severity, the fix now in the specification, and
-the test or run that covers it.
+through it and reported the faults they could show. DR1 to DR8 come from that
+review and R1 to R6 from a second review of the plan. R7 to R12 come from a
+review of the insert engine and its displacement walk, and R13 to R16 are
+faults shown by the dense-fill results and the known-issues list. R17 to R20
+come from a review of disabled searches and of slots with stuck bits, and DR9
+from a review of the stuck-slot rule that fixes R20. R21 is a fault of the
+gate-level simulation and R22 one of the layout constraints, shown by make
+gatesim and make pnr. R29 is a fault of the stuck-slot rule with a bit that
+flips again long after its repair. R30 and R31 are faults of the RTL and R32
+one of the layout constraints, from a review of the sign-off. R23 to R28
+belong to ACL classification, below. Each row gives the failing case, its
+severity, the fix now in the specification, and the test or run that covers
+it.
 
 ========= ======================================================= ======== ============================================= ======================
 Case      Failing case                                            Severity Fix                                           Covered by
@@ -24,18 +25,19 @@ DR1       0.0.0.0/0 then ::/0 in VRF 5: a single default per VRF   high     one 
           the IPv4 next hop. An unprotected default returns a               the search path                               (default flips)
           wrong next hop after a bit flip.
 DR2       Flips in bank 5 sets 100 and 200. With one              high     per-bank repair queues of REPAIR_DEPTH rows   ecc, top_ecc,
-          pending-repair entry per bank the second report is               without duplicates; drops counted; the        top_flood (with
+          pending-repair entry per bank the second report is               without duplicates, with drops counted. The   top_flood (with
           dropped and waits for the scrubber.                              4,096-cycle bound holds while a queue has     commands)
                                                                            room
-DR3       A double-bit error in a hot row is re-reported by every  high     known-poison list: reports on listed slots   ecc, top_ecc, sched,
-          search; repair outranks commands, which then starve.              are ignored; write-slot clears a slot        top_hard_churn_reduced
+DR3       A double-bit error in a hot row is re-reported by every  high    a known-poison list, whose slots' reports are ecc, top_ecc, sched,
+          search; repair outranks commands, which then starve.             ignored until a write-slot clears them        top_hard_churn_reduced
                                                                                                                          (command bounds)
-DR4       Enable cleared during a long insert, a bank moved to     high     disable takes effect after the running        csr, top_mgmt
-          another class, the old entries left in place.                     command; class writes only while disabled
-                                                                            and idle; enable after a change clears the
-                                                                            banks and the overflow store
-DR5       A four-way class on two banks, an IPv4 class on one,     high     per-width minimum banks and fixed-tag bits;   csr (status
-          or an empty fixed tag fills far below 85%.                        a per-class density warning bit               bits), top_fill_v4,
+DR4       Enable cleared during a long insert, a bank moved to     high    disable takes effect after the running         csr, top_mgmt
+          another class, the old entries left in place.                    command, and class writes are taken only
+                                                                           while disabled and idle. An enable after a
+                                                                           change clears the banks and the overflow
+                                                                           store
+DR5       A four-way class on two banks, an IPv4 class on one,     high    minimum banks and fixed-tag bits per width,    csr (status
+          or an empty fixed tag fills far below 85%.                       and a density warning bit per class            bits), top_fill_v4,
                                                                                                                           top_fill_v6s,
                                                                                                                           top_fill_v6l,
                                                                                                                           top_fill_vrf
@@ -53,7 +55,7 @@ DR7       Commands keep s_cmd full and the scrubber never gets a  medium   scrub
                                                                            is measured with the scrubber at its reset    top_hard_churn_reduced
                                                                            rate                                          (scrub pace)
 DR8       make pnr at two banks of 512 sets keeps the 128-entry    medium   the pnr size also reduces OVF_DEPTH to 16.    make synth-pnr,
-          overflow store, past 40,000 cells.                                At 120,709 cells (make synth-pnr) it is       make synth-units-pnr,
+          overflow store, past 40,000 cells.                                At 167,686 cells (make synth-pnr) it is       make synth-units-pnr,
                                                                             still past 40,000, so make pnr lays out each  make pnr (units),
                                                                             unit at the pnr size from the one config and  make gatesim
                                                                             SDC, and the whole netlist is simulated at
@@ -69,15 +71,15 @@ R1        VRF 7's default row shares check bits between families.  high     sepa
           An IPv6 flip is never repaired, a second flip makes the           a write of one family never touches the       flips, an IPv4 write
           row uncorrectable, and rewriting the IPv4 half hides              other; default entries are repaired,          beside a bad IPv6
           the IPv6 corruption under fresh check bits.                       scrubbed and reported like bank rows          entry)
-R2        After disable and a class change, searches accepted      high     searches accepted while disabled return a    top_mgmt, csr (idle
-          while disabled hit old entries under the new layout.              miss and read no bank; STATUS.idle waits for with searches in the
-                                                                            searches in the pipeline                     pipeline)
-R3        A full known-poison list lets one hot uncorrectable row  high     list depth 16; while it or the fault queue    ecc
-          take every forced slot and block write-slot too.                  is full, reports with only uncorrectable
-                                                                            errors are ignored
-R4        A /14 needing two copies is refused FULL at 0% class     high     pending register hides the copies until all  engines, top_corner
-          occupancy because the overflow store is full and the              are placed; a failed insert removes them     (expansion with the
-          plan reserved an overflow entry first.                            unseen; no reservation                       overflow store full)
+R2        After disable and a class change, searches accepted      high    searches accepted while disabled return a     top_mgmt, csr (idle
+          while disabled hit old entries under the new layout.             miss and read no bank, and STATUS.idle waits  with searches in the
+                                                                           for the searches in the pipeline              pipeline)
+R3        A full known-poison list lets one hot uncorrectable row  high    a list of 16 slots. While it or the fault      ecc
+          take every forced slot and block write-slot too.                 queue is full, reports with only
+                                                                           uncorrectable errors are ignored
+R4        A /14 needing two copies is refused FULL at 0% class     high    the pending register hides the copies until   engines, top_corner
+          occupancy because the overflow store is full and the             all are placed, and a failed insert removes   (expansion with the
+          plan reserved an overflow entry first.                           them unseen. No overflow entry is reserved    overflow store full)
 R5        Twelve rotations for sixteen banks: banks 0 and 12      high     superseded by R13: every bank has its own     key (distinct
           share a hash, and a class on them fills near 50%.                GF(2) matrix of the fold, 16 distinct         functions)
                                                                            functions
@@ -92,24 +94,25 @@ R8        Copy 0 of a resident /22 is lost to a double-bit error.  medium   a la
           Inserting the /22 again finds no match at copy 0 and              out the copies placed so far and completes
           places copies 1 to 3 a second time; a later rollback              EXISTS
           can remove the old copies too.
-R9        A 256-copy route whose last copy fails after every       medium   bound stated as 20n per route; rollback,      engines (slots per
-          earlier copy walked 8 deep needs 20n - 7 slots, above             delete and modify run one copy per            copy), top_walk_exists
-          the stated 19n + 1, and a rollback in one transaction             transaction, so no transaction passes 19
-          would hold the grant past the repair bound.                       slots
+R9        A 256-copy route whose last copy fails after every       medium  the bound is stated as 20n per route.          engines (slots per
+          earlier copy walked 8 deep needs 20n - 7 slots, above            Rollback, delete and modify run one copy per   copy), top_walk_exists
+          the stated 19n + 1, and a rollback in one transaction            transaction, so no transaction passes 19
+          would hold the grant past the repair bound.                      slots
 R10       An uncorrectable way with its valid bit clear could be   low      a position with an uncorrectable way is       engines (error_rows),
           taken as free, so an insert would re-encode a poisoned            neither free nor a victim                     top_walk_ecc
           slot.
-R11       The enable of a search was read at issue and again in   low      specification: the enable is taken when the   top_mgmt, csr
-          cycle 3, and the disable rules of the two documents               search is accepted (the RTL already forced
-          disagreed.                                                        the miss on either); STATUS.enabled drops at
-                                                                            once, the running command completes
+R11       The enable of a search was read at issue and again in   low      in the specification the enable is taken when top_mgmt, csr
+          cycle 3, and the disable rules of the two documents              the search is accepted (the RTL already
+          disagreed.                                                       forced the miss on either). STATUS.enabled
+                                                                           drops at once, and the running command
+                                                                           completes
 R12       "At least 15 cycles since the last maintenance slot"    low      wording: slots t and t + 16, never closer     top_lookup, top_churn,
           read literally allows slots at t and t + 15.                      (the scheduler already did this)              top_walk_depth3
 R13       Three fixed-tag bits on three banks, or one IPv4 table  high     the fold is mixed by a per-bank GF(2) matrix  top_fill_v6s,
-          in VRFs 0 to 63: rotations of one fold give the banks            instead of rotated (the requirements name     top_fill_vrf, key
-          closely related candidate rows, and the dense fills              rotated tag bits; a rotation is one such
-          reach their first FULL at 83% and 59% to 70%.                    matrix), still XORed with the index, so an
-                                                                           entry's index is recovered as set XOR H_b
+          in VRFs 0 to 63: rotations of one fold give the banks            instead of rotated, and still XORed with the  top_fill_vrf, key
+          closely related candidate rows, and the dense fills              index, so an entry's index is recovered as
+          reach their first FULL at 83% and 59% to 70%.                    set XOR H_b. The requirements name rotated
+                                                                           tag bits, and a rotation is one such matrix
 R14       A steady stream of new correctable errors keeps the     high     agents take turns; wtn_ecc's turn is up to    sched, sched_wait
           grant with wtn_ecc, which outranks every agent, and              2 x (NUM_BANKS + 1) x REPAIR_DEPTH            (proof), top_flood
           commands wait without bound.                                     transactions, the others' one each; every
@@ -155,14 +158,19 @@ R29       Flip bit b of slot (bank 3, set s, way 1) under         high     a rem
           second flip was taken for a stuck bit: a STUCK entry,            write is a fresh flip and one within 3,584    top_flood_scrub on
           no repair, and the error flag on every later search              cycles a repeat; the stuck list itself does   three seeds, make
           of the row, against the 4,096-cycle figure.                      not expire                                    flood, top_stuck
-R30       Hold rst_n low for one clock edge after power-up, then  medium   the stage-7 error counts of wtn_cmp are reset top_reset_edge and
-          poll STATUS until init_done. COUNTER CORRECTED and               with the report valid, and wtn_arb reports a  top_reset_edge_reduced
+R30       Hold rst_n low for one clock edge after power-up, then  medium   the stage-7 error counts of wtn_cmp are reset top_reset_edge_reduced
+          poll STATUS until init_done. COUNTER CORRECTED and               with the report valid, and wtn_arb reports a  and top_reset_edge
           UNCORRECTABLE read 9 and 19, although no slot was                default-table error only for a table read in  (one-edge resets at
           read: the counts of wtn_cmp stage 7 had no reset and             stage 6; every other amount and event that    power-up and in
-          held stage-6 flags from before the edge, which wtn_csr           reaches a counter, IRQ_STATUS, the fault      mid-traffic), cmp and
-          added in the first cycle after it.                               queue or a repair queue has a reset valid     arb (unit)
-R31       INSERT a /26, then WRITE_SLOT a second copy of its      high     the picker hands the delete engine the mask   top_copies and
-          entry into a free way of the same row. MODIFY left the           of every way whose exact flag is set, and     top_copies_reduced,
+          held stage-6 flags from before the edge, which wtn_csr           reaches a counter, IRQ_STATUS, the fault      mid-traffic, full size
+          added in the first cycle after it.                               queue or a repair queue has a reset valid     not run on this RTL,
+                                                                                                                         see the known issues),
+                                                                                                                         cmp_reduced, cmp_full,
+                                                                                                                         arb_reduced and
+                                                                                                                         arb_full
+R31       INSERT a /26, then WRITE_SLOT a                         high     the picker hands the delete engine            top_copies_reduced,
+          second copy of its entry into a free                             the mask of every way whose exact             top_copies (full size
+          way of the same row. MODIFY left the                             flag is set, and                              not run on this RTL),
           second copy's next hop as it was, and DELETE left it             the one row write clears or rewrites every    engines and
           valid, so a later search hit the deleted route.                  flagged entry                                 engines_full
 R32       make pnr timed every unit port with a maximum delay of  medium   boundary budgets: a driver's maximum output   make budgets, make pnr
