@@ -21,9 +21,9 @@ pnr      NUM_BANKS 2, SET_BITS 9, VRF_BITS 9, OVF_DEPTH 16,      ``make pnr`` an
 The pnr size takes 512 VRFs because the sweep and scrub address the default
 table by set number, so a VRF must fit in a set index.
 
-At the pnr size the whole design synthesizes to well over the 40,000 cells
-past which the flow may take a block unit by unit, and a layout of that size
-does not route here in useful time. So ``make pnr`` lays out each of the
+At the pnr size the whole design synthesizes to 167,686 cells (``make
+synth-pnr``, see Results), over four times the 40,000 cells past which the
+flow may take a block unit by unit. So ``make pnr`` lays out each of the
 thirteen units of ``wtn_top`` alone, and the SDC gives every unit port a
 budget that stands for its neighbour (see Constraints).
 
@@ -105,16 +105,16 @@ Each net between two units is split at the driver's output pin into two
 budgets. The driver must have the net there by its deadline, and the receiver
 takes it as arriving a margin later, which covers the wire between the units
 and any glue of ``wtn_top`` on the way (the issue mux in front of
-wtn_slot_pipe, say). So a driver's maximum output delay is the period less
-the deadline, and a receiver's maximum input delay is the deadline plus the
+wtn_slot_pipe, say). So a driver's maximum output delay is the period less the
+deadline, and a receiver's maximum input delay is the deadline plus the
 margin. The two add up to the period plus the margin, and a path that crosses
 the boundary fits in one cycle when both units meet timing in their own
 layouts. Each port takes its class by name, and the two ends of a connection
 share one class, apart from the agents' ``*_mq_data``, which are data and
 reach the grant-class ``mq_data`` of wtn_slot_pipe through the issue mux.
-Deadline and margin are fractions of the period. The table also gives them in ps, as the
-time by which the driver must have the net (due) and the time from which the
-receiver takes it (from).
+Deadline and margin are fractions of the period. The table also gives them in
+ps, as the time by which the driver must have the net (due) and the time from
+which the receiver takes it (from).
 
 ======== ======== ====== ========= ========= =======================================================
 Class    Deadline Margin Due (ps)  From (ps) Ports
@@ -203,11 +203,9 @@ so ``rst_n`` is timed like any other data input, and the flow builds its buffer
 tree in placement. There is no timing exception in the layout.
 
 The glue of ``wtn_top`` itself (the issue mux, the result credit, the
-occupancy counters and the response fields) is not laid out. At the pnr size
-it maps to about 7,700 generic gates, 389 of them flops, in a Yosys count of
-``wtn_top`` with its units left out. Its logic is timed only in the
-whole-design runs before placement, and the budgets above leave it the
-margins.
+occupancy counters and the response fields) is not laid out. Its logic is
+timed only in the whole-design runs before placement, and the budgets above
+leave it the margins.
 
 Layout
 ------
@@ -333,12 +331,6 @@ as free inputs, so a pass there holds in every state. A slice passes only
 when one of the two proves it. A slice that is undecided, not equivalent or
 past its time limit fails the run.
 
-``make gate-equiv`` has not been run on the present netlist, so that netlist
-is not proved equal to the RTL. On an older netlist, with the steps of the
-target run one at a time, 21,447 of the miter's 21,797 outputs were proved,
-and the 350 left (corrected data and error flags of wtn_cmp stage 6) ran out
-their time limits with no difference found.
-
 Results
 -------
 
@@ -366,7 +358,8 @@ gate_reset on the pnr-size netlist   passes, every control output known 4 cycles
                                      after reset from unknown state,
                                      ``s_search_ready`` rises 516 cycles after
                                      reset (init sweep of 512 sets)
-pnr-size netlist against the RTL     not run on the present netlist               ``make gate-equiv``
+pnr-size netlist against the RTL     not run on the present netlist (see the      ``make gate-equiv``
+                                     known issues)
 ==================================== ============================================ ====================
 
 The worst paths of ``make synth`` at full size are below. The first two
