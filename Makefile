@@ -220,8 +220,8 @@ budgets:
 	@python3 scripts/budget_check.py syn/constraint.sdc $(BUDGET_JSON)
 
 # ASAP7 synthesis and timing, outside CI: the whole design at full size (about
-# half an hour and 5 GB), the generic cell count of every unit, and the make pnr
-# size whole. SYNTH_UNITS="wtn_cmp ..." times units alone at full size.
+# an hour and 7.6 GB on two cores), the generic cell count of every unit, and
+# the make pnr size whole. SYNTH_UNITS="wtn_cmp ..." times units alone at full size.
 synth:
 	@scripts/synth.sh $(SYNTH_UNITS)
 

@@ -12,7 +12,8 @@ Failing tests
 A test or proof named in the first column still runs in its make target. The
 tallies of ``make test``, ``make regress``, ``make formal`` and
 ``make coverage`` count it apart, so it does not fail CI, and they say so
-when it passes again.
+when it passes again. A name in the first column that is no test or proof
+fails ``make test`` and ``make formal``.
 
 ========================= ==================================================
 Test                      Reason

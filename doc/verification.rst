@@ -592,7 +592,7 @@ the engines rows, so that a run does not end on a few long builds. Each row is
 printed as it ends, and at the end every row with its outcome, the CPU time of
 the build, the run and any proof, and the total with the baselines.
 ``mutants/ci_rows.txt`` names the rows CI runs, one id per line, without
-touching the table.
+touching the table. A selection that names no row fails the run.
 
 The table below gives each row's outcome in its last run. In every run each
 test first passed on the unchanged design, and no row gave an error or a
@@ -813,17 +813,22 @@ are listed but not required.
 * lines or branches in total are below 90%;
 * a cover point was never hit, or an illegal bin was hit;
 * an exclusion matches no point, or an excluded line or branch was reached;
+* no line or no branch point of ``rtl/`` was counted at all;
+* a file of ``rtl/`` has no points and no exclusion, or an exclusion of a
+  whole file names one that has points;
 * a test of the run left no data file. A failing test listed in the known
   issues (Failing tests) is named in the report and left out of the figures,
   because Verilator writes no data after ``$fatal``.
 
 Every exclusion is one line of ``dv/coverage/exclusions.txt`` with the file,
-the line or range of lines, and the reason. The eleven exclusions are of two
-kinds. The constant functions of the SECDED coder, the skew matrices and the
+the line or range of lines (``none`` for a whole file), and the reason. The
+twenty exclusions are of three kinds. The constant functions of the SECDED coder, the skew matrices and the
 ACL set function compute localparams, so Verilator runs them while elaborating and their
 counters never move at run time. The default arms of the state cases of ``wtn_cmd``,
 ``wtn_ecc`` and ``wtn_eng_seq`` are reached only from codes 6 and 7 of their
-3-bit state registers, which no transition assigns and reset clears.
+3-bit state registers, which no transition assigns and reset clears. Nine
+files hold only continuous assignments, generate blocks and instances, on
+which Verilator places no line or branch point, so each is excluded whole.
 
 The figures below were taken by ``make test COVERAGE=1`` and ``make coverage
 COVERAGE_REUSE=1`` in the last ``.ci/run``, on seed 1 over the 81 runs of
@@ -885,7 +890,7 @@ on one of these seeds is repeated with ``TESTS_ONLY=<test>_seedN``. None of
 these 18 runs has been made on this RTL.
 
 The make targets of this plan expect these tools on the path: Verilator 5.052
-with verilator_coverage, slang, Icarus Verilog 13, Yosys with read_slang,
+or later with verilator_coverage, slang, Icarus Verilog 13, Yosys with read_slang,
 SymbiYosys with yices, bitwuzla and abc, and eqy for the mutant equivalence
 proofs.
 
@@ -898,6 +903,9 @@ CI runs ``.ci/run``, which calls ``make lint``, ``make elab``,
 tests of ``make test`` on seed 1 and none of the REGRESS_ONLY runs of
 Running, the 35 mutant rows of ``mutants/ci_rows.txt`` (see Mutants), and the
 proofs of ``make formal`` but not those of ``make formal-long`` (see Proofs).
+It stops with a failure before the first step when a command it needs is
+still missing after apt-get, or when the Verilator on the path is older than
+5.052. Above its closing tally it repeats any known issue that passed.
 
 The last ``.ci/run`` of this tree was held to two cores, beside two layouts
 and the full-size synthesis. It ended with 87 passed and 0 failed (the 81
