@@ -69,10 +69,19 @@ Sign-off
   period on each side of every boundary.
 - The glue of ``wtn_top`` (the issue mux, the result credit, the class
   occupancy counters and the response fields) is not laid out, because
-  ``make pnr`` lays out the thirteen units alone. It is timed only by
-  ``make synth`` and ``make synth-pnr`` before placement, and the boundary
-  budgets leave it margins of 0.05 to 0.10 of the period, which
-  ``make budgets`` checks but no layout times.
+  ``make pnr`` lays out the thirteen units alone. Its setup is timed only by
+  ``make synth`` and ``make synth-pnr``, before placement and from flop to
+  flop over the whole period, and its hold is timed nowhere. The boundary
+  budgets leave the glue and the wire between units margins of 0.03 to 0.10
+  of the period, which ``make budgets`` checks are there but which no
+  estimate of wire or glue delay backs. The issue mux is 702 bits wide, and
+  ``issue_agent`` drives about 1,400 loads in its 312 ps.
+- The boundary budgets leave nothing for clock skew between the units' trees.
+  They take every unit's reference pins to see the edge at the same time, and
+  the hold budget at a boundary is exactly zero, so any skew between two
+  units at a boundary comes off hold or setup there. Only the assembled
+  block, timed with its real clock tree, can show that the units meet
+  together. That has not been done.
 - wtn_key and wtn_ovf were laid out under the SDC before ``rst_n`` got its
   reset class, when ``rst_n`` was due at 0.30 of the period rather than
   0.10. That SDC differs only in the maximum input delay of ``rst_n``, which

@@ -110,8 +110,10 @@ deadline, and a receiver's maximum input delay is the deadline plus the
 margin. The two add up to the period plus the margin, and a path that crosses
 the boundary fits in one cycle when both units meet timing in their own
 layouts. Each port takes its class by name, and the two ends of a connection
-share one class, apart from the agents' ``*_mq_data``, which are data and
-reach the grant-class ``mq_data`` of wtn_slot_pipe through the issue mux.
+share one class, with two exceptions. The occupancy counters of ``wtn_top``
+meet the glue deadline and feed data-class inputs of wtn_csr, and the agents'
+``*_mq_data`` are data and reach the grant-class ``mq_data`` of wtn_slot_pipe
+through the issue mux.
 Deadline and margin are fractions of the period. The table also gives them in
 ps, as the time by which the driver must have the net (due) and the time from
 which the receiver takes it (from).
@@ -171,31 +173,42 @@ the same cycle, and the reset class is what leaves them time. An integrator
 meets it with the reset synchronizer's flop and a buffer tree to every unit's
 pin, inside the 313 ps.
 
-``make budgets`` (in CI) checks that the budgets add up in ``wtn_top``. Yosys
-reads ``wtn_top`` at the pnr size with its units as cells, and
+``make budgets`` checks that the budgets add up in ``wtn_top``. Yosys reads
+``wtn_top`` at the pnr size with its units as cells, and
 ``scripts/budget_check.py`` follows every unit output, every flop of
 ``wtn_top`` and every block input through the glue to each unit input and
 block output it reaches. The flops of ``wtn_top`` (the result credit and the
-occupancy counters) are taken to meet the glue deadline. The check fails when
-a receiver's input delay starts before its driver's deadline, or when a path
-through glue cells has no margin. The block's ports meet the units' pins with
-no margin, so the integrator's figure for a port includes the route between
-it and its unit. The check covers connections between units, not paths
-through a unit, which the layouts time with the delays above.
+occupancy counters) are taken to meet the glue deadline, and the paths that
+end at those flops are not budgeted. The check fails when a receiver's input
+delay starts before its driver's deadline, when any bit of a connection passes
+through glue with no margin left, when a unit input or block output bit is
+reached from no driver, and when a name of the port classes matches no port.
+Pins tied to a constant are listed and not timed (there are none now). The
+block's ports meet the units' pins with no margin, so the integrator's figure
+for a port includes the route between it and its unit. The check covers
+connections between units, not paths through a unit, which the layouts time
+with the delays above. It does not measure the glue or the wire, so nothing
+shows yet that the margins of 0.03 to 0.10 of the period are enough for them.
 
 For hold, every output must keep its old value until 25 ps after the edge (a
 minimum output delay of -25 ps), and every input is taken to hold that long (a
 minimum input delay of 25 ps). A flop of this library needs at least 32 ps
-from clock to output at the fast corner. The budgets hold only where the chip
-delivers the edge to the flops of every unit at the same time, which a
-balanced clock tree does. So each port's delays are taken from the clock pin
-of the first flop or macro behind it (``-reference_pin``), which
+from clock to output at the fast corner. Each port's delays are taken from the
+clock pin of the first flop or macro behind it (``-reference_pin``), which
 ``get_fanout`` finds for an input and ``get_fanin`` for an output, not from
-the ideal edge. Where a port feeds several flops the others differ by the
-skew of the unit's tree, and a port with no flop or macro behind it keeps the
-ideal edge. A virtual clock's latency cannot stand in for the reference pins,
-because it is one figure for both corners, while the macros of wtn_bank see a
-tree latency of a few hundred ps that differs from corner to corner.
+the ideal edge. Where a port feeds several flops or macros, the others differ
+by the skew and latency of the unit's own tree, and a port with no flop or
+macro behind it keeps the ideal edge. A virtual clock's latency cannot stand
+in for the reference pins, because it is one figure for both corners, while
+the macros of wtn_bank see a tree latency of a few hundred ps that differs
+from corner to corner.
+
+The budgets leave nothing for skew between the units' trees. They assume that
+the assembled block's clock reaches the reference pins of every unit at the
+same time, and the hold budget at a boundary is exactly zero, so any skew
+between two units' trees at a boundary comes straight off hold or setup. The
+assembled block must be timed with its real tree before these budgets can be
+taken as signed off (see the known issues).
 
 The flow reads the clock period for its gate mapping from the text of the SDC,
 so ``create_clock`` is given the period as a literal. The reset is synchronous,
