@@ -74,8 +74,8 @@ Sign-off
   flop over the whole period, and its hold is timed nowhere. The boundary
   budgets leave the glue and the wire between units margins of 0.03 to 0.10
   of the period, which ``make budgets`` checks are there but which no
-  estimate of wire or glue delay backs. The issue mux is 702 bits wide, and
-  ``issue_agent`` drives about 1,400 loads in its 312 ps.
+  estimate of wire or glue delay backs. The widest case is the issue mux in
+  front of wtn_slot_pipe, whose select fans out to every bit of a slot.
 - The boundary budgets leave nothing for clock skew between the units' trees.
   They take every unit's reference pins to see the edge at the same time, and
   the hold budget at a boundary is exactly zero, so any skew between two
