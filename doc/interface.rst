@@ -1608,6 +1608,33 @@ files in compile order and adds ``rtl`` as the include directory for
 320 MHz. ``rst_n`` is synchronous and active low, so it must be asserted and
 released in step with ``clk``. The block has no reset synchronizer of its own.
 
+Port timing
+~~~~~~~~~~~
+
+The block is constrained by ``syn/constraint.sdc`` with the port budgets
+below, in ps after the rising edge of ``clk`` at the clock pins of the flops
+behind each port. An input must be stable from its arrival time until 25 ps
+after the next edge, and an output is valid from its ready time until 25 ps
+after the next edge. The integrator's figures include the route between the
+block's pins and the units inside it, and they leave nothing for skew between
+the integrator's clock and the block's, which the integrator must take from
+its own budget.
+
+============================================= ============ ============
+Ports                                         Input by     Output ready
+============================================= ============ ============
+``rst_n``                                     313
+``s_search_valid``                            938
+every other input                             1,406
+``s_search_ready``, ``s_cmd_tready``,                      1,719
+``m_result_valid``, and the ready and valid
+outputs of s_axil
+every other output                                         1,094
+============================================= ============ ============
+
+``rst_n`` reaches flops in every unit, so it is meant to come straight from
+the integrator's reset synchronizer through a buffer tree.
+
 SRAM macros
 ~~~~~~~~~~~
 
