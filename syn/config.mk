@@ -75,5 +75,12 @@ ifeq ($(WTN_UNIT),wtn_arb)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# The same holds for the row macros of wtn_bank, whose address and enable
+# inputs are timed from the clock pin of the s4 flops, about 15 ps ahead of
+# the macros at BC
+ifeq ($(WTN_UNIT),wtn_bank)
+export HOLD_SLACK_MARGIN = 30
+endif
+
 # Slack per corner, routed nets and the router's DRC count for make pnr
 export POST_FINAL_REPORT_TCL = $(WTN_ROOT)/syn/pnr_signoff.tcl
