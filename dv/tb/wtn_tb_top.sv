@@ -887,6 +887,28 @@ module wtn_tb_top #(
 
   int reset_cycles = 0;
 
+  // Cycles since the last reset edge, counted from cycle 0 after it, until
+  // the cycle in which s_search_ready and s_cmd_tready may first rise
+  localparam int FIRST_READY = (SETS > VRFS ? SETS : VRFS) + 5;
+  int since_reset = -1;
+
+  // Every reset, of one edge or more, leaves no valid output high in the
+  // cycle after its last edge and holds s_search and s_cmd until FIRST_READY.
+  // s_axil may be served from that first cycle.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+    end else if (since_reset >= 0) begin
+      if (since_reset == 0 && (m_result_valid || m_cpl_tvalid || s_axil_bvalid || s_axil_rvalid))
+        fail($sformatf("valid output high in the first cycle after reset: m_result %0d m_cpl %0d bvalid %0d rvalid %0d",
+                       m_result_valid, m_cpl_tvalid, s_axil_bvalid, s_axil_rvalid));
+      if (s_search_ready || s_cmd_tready)
+        fail($sformatf("s_search_ready %0d s_cmd_tready %0d in cycle %0d after reset, before cycle %0d",
+                       s_search_ready, s_cmd_tready, since_reset, FIRST_READY));
+      since_reset <= since_reset + 1 < FIRST_READY ? since_reset + 1 : -1;
+    end
+  end
+
   // Outputs are registered, so the check starts one edge into reset
   always @(posedge clk) begin
     reset_cycles <= rst_n ? 0 : reset_cycles + 1;
