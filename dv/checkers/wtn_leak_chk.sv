@@ -334,8 +334,10 @@ module wtn_leak_chk #(
                 end
                 foreach (gone[i]) committed.delete(gone[i]);
               end
+              // A bank WRITE_SLOT may leave entries of no command until
+              // the next clearing sweep, whatever WRITE_SLOTs follow it
               OP_WRITE_SLOT: begin
-                diagnostic <= done.loc[LOC_SPACE_BIT] == SPACE_BANK;
+                diagnostic <= diagnostic || done.loc[LOC_SPACE_BIT] == SPACE_BANK;
                 copies_tracked = 1'b0;
               end
               default: ;
