@@ -153,6 +153,7 @@ module wtn_acl_ovf_chk #(
   logic update_copies;
   logic flush_removes;
   logic search_ties;
+  logic reset_seen = 1'b0;
 
   always_ff @(posedge clk) begin
     logic [DEPTH-1:0] identity;
@@ -179,15 +180,17 @@ module wtn_acl_ovf_chk #(
         best_prio = word[PRIO_LSB+:PRIORITY_BITS];
       end
 
-      // The slot of the cycle before against what it left in the entry. A
-      // reset edge passes every check, because after a reset of one edge the
-      // flags it would use still hold what was there before it.
-      untouched_ok[e] <= !rst_n || !sampled || touched_last[e] || word == last;
-      write_ok[e] <= !rst_n || !sampled || !written_last[e] || word == slot_last;
-      update_ok[e] <= !rst_n || !sampled || !rewritten_last[e] ||
+      // The slot of the cycle before against what it left in the entry. The
+      // flags and the last words are random up to the first reset edge, so
+      // the checks pass until one has been seen. At a later reset edge they
+      // hold the last slot before it, which is checked, and the edge after
+      // it finds sampled low.
+      untouched_ok[e] <= !reset_seen || !sampled || touched_last[e] || word == last;
+      write_ok[e] <= !reset_seen || !sampled || !written_last[e] || word == slot_last;
+      update_ok[e] <= !reset_seen || !sampled || !rewritten_last[e] ||
           (word[VALID_BIT] && word[DATA_BITS-1:KEY_LSB] == last[DATA_BITS-1:KEY_LSB] &&
            word[KEY_LSB-1:0] == slot_last[KEY_LSB-1:0]);
-      empty_ok[e] <= !rst_n || !sampled || !emptied_last[e] ||
+      empty_ok[e] <= !reset_seen || !sampled || !emptied_last[e] ||
           (!word[VALID_BIT] && word[DATA_BITS-1:0] == last[DATA_BITS-1:0]);
 
       written_last[e] <= write_op && int'(s3_acl_idx) == e;
@@ -199,6 +202,7 @@ module wtn_acl_ovf_chk #(
     end
 
     sampled <= rst_n;
+    if (!rst_n) reset_seen <= 1'b1;
     valid_last <= entry_valid;
     word_last <= entry_word;
     slot_last <= {
