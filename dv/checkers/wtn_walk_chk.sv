@@ -223,6 +223,9 @@ module wtn_walk_chk #(
   int walk_writes;
   int moved_checks;
 
+  // ACL_INSERTs that found victims of a route walk still recorded
+  int acl_keys_after_walk;
+
   // The shadow is a model updated in place, so this block assigns it and
   // its temporaries with blocking statements
   /* verilator lint_off BLKSEQ */
@@ -237,6 +240,7 @@ module wtn_walk_chk #(
       move_pending <= 1'b0;
       walk_writes <= 0;
       moved_checks <= 0;
+      acl_keys_after_walk <= 0;
     end else begin
       // Responses: the rows read, and for a move read its rows by the skew
       if (own_read) begin
@@ -267,6 +271,7 @@ module wtn_walk_chk #(
       if (ins3_valid && (ins3_op == MOP_READ_KEY || ins3_op == MOP_ACL_KEY)) begin
         shadow.delete();
         victims <= 0;
+        if (ins3_op == MOP_ACL_KEY && victims != 0) acl_keys_after_walk <= acl_keys_after_walk + 1;
       end
 
       if (ins3_valid && ins3_op == MOP_READ_MOVE) begin
