@@ -343,6 +343,7 @@ module top_checkers;
   task automatic acl_after_walk();
     localparam int V4_CLASS = 2;
     acl_key_t first_rule, second_rule;
+    int walks_before, acl_keys_before, acl_keys_after;
 
     tb_top_tests.h.model.set_class(V4_CLASS, 4, 8, 5, 1);
     tb_top_tests.h.own(1, 1, V4_CLASS);
@@ -367,8 +368,18 @@ module top_checkers;
     modify(0, 7, r8('h14), 8, ST_OK);
     probe_around(0, r8('h14), 7);
 
+    // This ACL_INSERT must start with victims of the route walk still
+    // recorded in wtn_walk_chk, which is the sequence the case is for
+    walks_before = tb_top_tests.h.dut.u_walk_chk.walk_writes;
+    acl_keys_before = tb_top_tests.h.dut.u_walk_chk.acl_keys_after_walk;
     second_rule = dport_rule(2, r8('he0), 5, 48762);
     acl_insert(second_rule, 5645, 6);
+    acl_keys_after = tb_top_tests.h.dut.u_walk_chk.acl_keys_after_walk - acl_keys_before;
+    $display("[%0d] route walk row writes checked before the second ACL_INSERT %0d, ACL_INSERTs that cleared recorded victims %0d",
+             tb_top_tests.h.cycle, walks_before, acl_keys_after);
+    if (acl_keys_after != 1)
+      tb_top_tests.h.fail($sformatf("the second ACL_INSERT cleared recorded route walk victims %0d times, expected once",
+                                    acl_keys_after));
     acl_probe(first_rule);
     acl_probe(second_rule);
 
