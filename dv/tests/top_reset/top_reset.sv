@@ -187,14 +187,18 @@ module top_reset;
     endcase
   endfunction
 
-  task automatic expect_register(string phase, string name, logic [11:0] addr,
-                                 logic [31:0] value);
+  task automatic read_expect(string phase, string name, logic [11:0] addr, logic [31:0] value);
     logic [31:0] data;
     tb_top_tests.h.read_ok(addr, data);
-    registers_checked++;
     if (data != value)
       tb_top_tests.h.fail($sformatf("%s: %s (%03h) reads %0d (%08h), expected %0d (%08h)", phase,
                                     name, addr, data, data, value, value));
+  endtask
+
+  task automatic expect_register(string phase, string name, logic [11:0] addr,
+                                 logic [31:0] value);
+    read_expect(phase, name, addr, value);
+    registers_checked++;
   endtask
 
   task automatic expect_counter(string phase, int n, int value);
@@ -303,7 +307,126 @@ module top_reset;
       end
     $display("[%0d] injected %0d single-bit and %0d double-bit errors", tb_top_tests.h.cycle, single,
              double);
+    if (single == 0 || double == 0)
+      tb_top_tests.h.fail($sformatf("errors of both kinds wanted, injected %0d single-bit and %0d double-bit",
+                                    single, double));
   endtask
+
+  // Values other than the reset values, written before each mid-traffic
+  // reset and read back, so that the check after the reset means something
+  localparam logic [31:0] IRQ_ENABLE_ALL = 32'h0000_0007;
+  localparam logic [31:0] SCRUB_RATE_SET = 32'd384;
+  localparam logic [31:0] DEF_DATA_SET = 32'h8000_0005;
+  localparam logic [31:0] DEF_ADDR_SET = 32'h0001_0002;
+  localparam int DEF_READ_VRF = 1;
+  localparam int DEF_WAIT = 25_000;
+  localparam int FAULT_WAIT = 20_000;
+
+  int registers_set = 0;
+
+  task automatic set_register(string phase, string name, logic [11:0] addr, logic [31:0] value);
+    tb_top_tests.h.write_ok(addr, value);
+    read_expect(phase, name, addr, value);
+    registers_set++;
+  endtask
+
+  function automatic logic [11:0] acl_register(int c, int offset);
+    return REG_ACL_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + offset);
+  endfunction
+
+  // ACL class registers, written while the engine is disabled and idle. The
+  // classes stay disabled, so the enable check ignores their fields.
+  task automatic set_acl_layout(string phase);
+    for (int c = 0; c < NUM_ACL_CLASSES; c++) begin
+      set_register(phase, $sformatf("ACL_CFG %0d", c), acl_register(c, REG_ACL_CFG_OFF),
+                   32'h0000_000e | 32'(c % 2));
+      set_register(phase, $sformatf("ACL_LEN %0d", c), acl_register(c, REG_ACL_LEN_OFF),
+                   {8'(V4_BITS), 8'd1, 8'(V4_BITS), 8'(c + 1)});
+    end
+  endtask
+
+  // The class plan and bank owners as configure wrote them
+  task automatic check_layout(string phase);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [31:0] value;
+      value = '0;
+      if (tb_top_tests.h.model.classes[c].enabled)
+        value = {1'b1, 7'b0, 8'(tb_top_tests.h.model.classes[c].p),
+                 8'(tb_top_tests.h.model.classes[c].max_len),
+                 8'(tb_top_tests.h.model.classes[c].min_len)};
+      read_expect(phase, $sformatf("CLASS_CFG %0d", c), REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c),
+                  value);
+    end
+    for (int b = 0; b < NUM_BANKS; b++)
+      if (tb_top_tests.h.bank_owner[b] >= 0)
+        read_expect(phase, $sformatf("BANK_OWNER %0d", b), REG_OWNER_BASE + 12'(4 * b),
+                    {1'b1, 28'b0, 3'(tb_top_tests.h.bank_owner[b])});
+  endtask
+
+  // Registers that may be written with the engine enabled and busy
+  task automatic set_registers(string phase);
+    logic [31:0] status;
+    int start;
+    set_register(phase, "IRQ_ENABLE", REG_IRQ_ENABLE, IRQ_ENABLE_ALL);
+    set_register(phase, "SCRUB_RATE", REG_SCRUB_RATE, SCRUB_RATE_SET);
+
+    // The IPv4 default entry of VRF 1 is empty and holds a double-bit error,
+    // so reading it leaves error class 2 (uncorrectable) in DEF_STATUS
+    set_register(phase, "DEF_ADDR", REG_DEF_ADDR, DEF_READ_VRF);
+    tb_top_tests.h.write_ok(REG_DEF_CMD, 1);
+    start = tb_top_tests.h.cycle;
+    do tb_top_tests.h.read_ok(REG_DEF_STATUS, status);
+    while (status[0] && tb_top_tests.h.cycle - start < DEF_WAIT);
+    if (status != 32'h0000_0004)
+      tb_top_tests.h.fail($sformatf("%s: DEF_STATUS %08h after reading a default entry with a double-bit error, expected 00000004",
+                                    phase, status));
+    set_register(phase, "DEF_DATA", REG_DEF_DATA, DEF_DATA_SET);
+    set_register(phase, "DEF_ADDR", REG_DEF_ADDR, DEF_ADDR_SET);
+
+    for (int n = 0; n < RANGE_CHECKERS; n++) begin
+      tb_top_tests.h.write_checker(wtn_acl_pkg::POOL_SPORT, n, n + 1, 'h1000 + n);
+      read_expect(phase, $sformatf("SRC_RANGE %0d", n), REG_SRC_RANGE_BASE + 12'(4 * n),
+                  {16'('h1000 + n), 16'(n + 1)});
+      tb_top_tests.h.write_checker(wtn_acl_pkg::POOL_DPORT, n, n + 2, 'h2000 + n);
+      read_expect(phase, $sformatf("DST_RANGE %0d", n), REG_DST_RANGE_BASE + 12'(4 * n),
+                  {16'('h2000 + n), 16'(n + 2)});
+      registers_set += 2;
+    end
+  endtask
+
+  // The fault queue takes an uncorrectable slot once repair has read it
+  task automatic wait_fault();
+    logic [31:0] stat;
+    int start;
+    start = tb_top_tests.h.cycle;
+    do begin
+      repeat (64) @(posedge tb_top_tests.h.clk);
+      tb_top_tests.h.read_ok(REG_FAULT_STAT, stat);
+    end while (stat == 0 && tb_top_tests.h.cycle - start < FAULT_WAIT);
+  endtask
+
+  // The state that the reset must clear, present just before it
+  task automatic require_error_state(string phase);
+    logic [31:0] corrected, uncorrectable, fault_stat, irq_status;
+    tb_top_tests.h.read_ok(REG_CNT_BASE + 12'(4 * CNT_CORRECTED), corrected);
+    tb_top_tests.h.read_ok(REG_CNT_BASE + 12'(4 * CNT_UNCORR), uncorrectable);
+    tb_top_tests.h.read_ok(REG_FAULT_STAT, fault_stat);
+    tb_top_tests.h.read_ok(REG_IRQ_STATUS, irq_status);
+    $display("[%0d] %s, before the reset: CORRECTED %0d, UNCORRECTABLE %0d, FAULT_STAT %08h, IRQ_STATUS %08h",
+             tb_top_tests.h.cycle, phase, corrected, uncorrectable, fault_stat, irq_status);
+    if (corrected == 0 || uncorrectable == 0 || fault_stat == 0 || irq_status == 0)
+      tb_top_tests.h.fail($sformatf("%s: CORRECTED, UNCORRECTABLE, FAULT_STAT and IRQ_STATUS must all be nonzero before the reset",
+                                    phase));
+  endtask
+
+  // irq in the last cycle before each reset edge
+  logic irq_before_reset = 0;
+  bit in_reset = 0;
+
+  always @(posedge tb_top_tests.h.clk) begin
+    if (!tb_top_tests.h.rst_n && !in_reset) irq_before_reset = tb_top_tests.h.irq;
+    in_reset = !tb_top_tests.h.rst_n;
+  end
 
   // Hold rst_n low for one rising edge, then offer a search, a command and a
   // STATUS read in the first cycle after it, or leave every input idle
@@ -353,25 +476,39 @@ module top_reset;
     end
   endtask
 
-  // The transfers offered in the first cycle after the reset: s_axil is
-  // served at once, s_search and s_cmd only once the init sweep has ended
+  // The transfers offered in the first cycle after the reset. s_axil is
+  // served from that cycle, so the STATUS read is accepted in cycle 0 and
+  // returns STATUS as it stands in cycle 1. The init sweep is still running
+  // and the engine is disabled with nothing in flight, so only idle is set.
+  // s_search and s_cmd take their transfers once the init sweep has ended.
+  // No latency is given for rvalid, so it gets a bound.
+  localparam int READ_DATA_LIMIT = 8;
+  localparam logic [31:0] FIRST_STATUS = 32'h0000_0002;
+
   task automatic first_cycle_transfers();
-    int search_at, cmd_at, read_at;
+    int search_at, cmd_at, read_at, data_at;
     logic [31:0] status;
     logic [1:0] resp;
     search_at = -1;
     cmd_at = -1;
     read_at = -1;
+    data_at = -1;
     fork
       begin
-        do @(posedge tb_top_tests.h.clk);
-        while (!tb_top_tests.h.s_axil_arready && tb_top_tests.h.cycle - edge_release < 2000);
-        read_at = tb_top_tests.h.cycle;
-        tb_top_tests.h.s_axil_arvalid <= 0;
-        while (!tb_top_tests.h.s_axil_rvalid && tb_top_tests.h.cycle - edge_release < 2000)
+        do begin
           @(posedge tb_top_tests.h.clk);
-        status = tb_top_tests.h.s_axil_rdata;
-        resp = tb_top_tests.h.s_axil_rresp;
+          if (tb_top_tests.h.s_axil_arvalid && tb_top_tests.h.s_axil_arready) read_at = tb_top_tests.h.cycle;
+        end while (read_at < 0 && tb_top_tests.h.cycle - edge_release < 2000);
+        tb_top_tests.h.s_axil_arvalid <= 0;
+        if (read_at >= 0) begin
+          while (!tb_top_tests.h.s_axil_rvalid && tb_top_tests.h.cycle - read_at < 2000)
+            @(posedge tb_top_tests.h.clk);
+          if (tb_top_tests.h.s_axil_rvalid) begin
+            data_at = tb_top_tests.h.cycle;
+            status = tb_top_tests.h.s_axil_rdata;
+            resp = tb_top_tests.h.s_axil_rresp;
+          end
+        end
         @(negedge tb_top_tests.h.clk);
         tb_top_tests.h.s_axil_rready <= 0;
         tb_top_tests.h.axil_lock = 0;
@@ -387,15 +524,24 @@ module top_reset;
         end
       end
     join
-    $display("[%0d] first-cycle transfers: STATUS read accepted %0d, search %0d and command %0d cycles after release",
-             tb_top_tests.h.cycle, read_at - edge_release, search_at - edge_release,
-             cmd_at - edge_release);
-    if (read_at - edge_release > 8 || resp != 2'b00)
-      tb_top_tests.h.fail($sformatf("STATUS read in the first cycle after reset: accepted after %0d cycles, resp %0d",
-                                    read_at - edge_release, resp));
-    else if (read_at - edge_release < FIRST_READY - 1 && status[0])
-      tb_top_tests.h.fail($sformatf("STATUS %08h read %0d cycles after reset shows init_done before the sweep could end",
-                                    status, read_at - edge_release));
+    $display("[%0d] first-cycle transfers: STATUS read accepted in cycle %0d, data in cycle %0d, search %0d and command %0d cycles after release",
+             tb_top_tests.h.cycle, read_at - edge_release, data_at - edge_release,
+             search_at - edge_release, cmd_at - edge_release);
+    if (read_at < 0)
+      tb_top_tests.h.fail("STATUS read offered in the first cycle after reset never accepted");
+    else if (read_at != edge_release)
+      tb_top_tests.h.fail($sformatf("STATUS read offered in the first cycle after reset accepted in cycle %0d, not 0",
+                                    read_at - edge_release));
+    if (read_at >= 0 && data_at < 0)
+      tb_top_tests.h.fail("STATUS read in the first cycle after reset: rvalid never came");
+    else if (data_at >= 0) begin
+      if (data_at - read_at > READ_DATA_LIMIT)
+        tb_top_tests.h.fail($sformatf("STATUS read in the first cycle after reset: rvalid %0d cycles after the address, limit %0d",
+                                      data_at - read_at, READ_DATA_LIMIT));
+      if (resp != 2'b00 || status != FIRST_STATUS)
+        tb_top_tests.h.fail($sformatf("STATUS read in the first cycle after reset returned %08h resp %0d, expected %08h OKAY",
+                                      status, resp, FIRST_STATUS));
+    end
     if (search_at - edge_release != FIRST_READY || cmd_at - edge_release != FIRST_READY)
       tb_top_tests.h.fail($sformatf("search accepted in cycle %0d and command in cycle %0d after reset, expected both in cycle %0d",
                                     search_at - edge_release, cmd_at - edge_release, FIRST_READY));
@@ -454,7 +600,6 @@ module top_reset;
     // input idle after them and with transfers in the first cycle after them
     if (which != "power")
       for (int round = 0; round < EDGE_ROUNDS; round++) begin
-        logic [31:0] corrected;
         int counts[NUM_COUNTERS_ACL];
         int searches, hits, errors;
         int statuses[NUM_STATUS];
@@ -464,7 +609,9 @@ module top_reset;
         phase = $sformatf("round %0d, idle inputs", round);
         if (access) phase = $sformatf("round %0d, first-cycle transfers", round);
         layout();
+        set_acl_layout(phase);
         tb_top_tests.h.configure();
+        check_layout(phase);
         tb_top_tests.h.search_rate = 60;
         edge_load(EDGE_LOAD);
         tb_top_tests.h.ecc_mode = 1;
@@ -474,13 +621,16 @@ module top_reset;
         tb_top_tests.h.result_ready_pct = round % 3 == 2 ? 60 : 100;
         repeat (RESULT_LATENCY + 4) @(posedge tb_top_tests.h.clk);
         inject_errors();
+        set_registers(phase);
+        wait_fault();
         for (int i = 0; i < 8; i++) edge_update();
         repeat (RESULT_LATENCY * 2) @(posedge tb_top_tests.h.clk);
-        tb_top_tests.h.read_counter(CNT_CORRECTED, corrected);
-        if (corrected == 0)
-          tb_top_tests.h.fail($sformatf("%s: no corrected read before the reset", phase));
+        require_error_state(phase);
         repeat ($urandom_range(20)) @(posedge tb_top_tests.h.clk);
         edge_reset(access);
+        if (irq_before_reset !== 1'b1)
+          tb_top_tests.h.fail($sformatf("%s: irq %b before the reset edge, with IRQ_STATUS set and every bit enabled",
+                                        phase, irq_before_reset));
         tb_top_tests.h.result_ready_pct = 100;
         searches = tb_top_tests.h.searches_accepted;
         hits = tb_top_tests.h.hits_seen;
@@ -491,18 +641,32 @@ module top_reset;
         tb_top_tests.h.quiesce();
         repeat (20) @(posedge tb_top_tests.h.clk);
 
-        // A command decided while the engine is disabled does not run, so
-        // it takes no maintenance cycle
+        // Counts after the reset, from what the test drove. The engine is
+        // disabled, so the one search of a first-cycle round misses without
+        // reading a bank and the one command completes DISABLED, taking no
+        // maintenance cycle.
         counts = zero;
-        counts[CNT_SEARCHES] = tb_top_tests.h.searches_accepted - searches;
-        counts[CNT_HITS] = tb_top_tests.h.hits_seen - hits;
-        counts[CNT_ERR_RESULTS] = tb_top_tests.h.errors_seen - errors;
+        if (access) begin
+          counts[CNT_SEARCHES] = 1;
+          counts[CNT_CMD_STATUS+ST_DISABLED] = 1;
+        end
+
+        // The harness tallies of the same traffic, as a cross-check
+        if (tb_top_tests.h.searches_accepted - searches != counts[CNT_SEARCHES] ||
+            tb_top_tests.h.hits_seen != hits || tb_top_tests.h.errors_seen != errors)
+          tb_top_tests.h.fail($sformatf("%s: harness saw %0d searches, %0d hits, %0d errors after the reset, expected %0d, 0, 0",
+                                        phase, tb_top_tests.h.searches_accepted - searches,
+                                        tb_top_tests.h.hits_seen - hits,
+                                        tb_top_tests.h.errors_seen - errors, counts[CNT_SEARCHES]));
         for (int s = 0; s < NUM_STATUS; s++)
-          counts[CNT_CMD_STATUS+s] = tb_top_tests.h.status_count[s] - statuses[s];
+          if (tb_top_tests.h.status_count[s] - statuses[s] != counts[CNT_CMD_STATUS+s])
+            tb_top_tests.h.fail($sformatf("%s: harness saw %0d completions of status %0d after the reset, expected %0d",
+                                          phase, tb_top_tests.h.status_count[s] - statuses[s], s,
+                                          counts[CNT_CMD_STATUS+s]));
         check_reset_state(phase, counts);
       end
-    $display("one-edge resets %0d, registers checked against their reset values %0d", edge_resets,
-             registers_checked);
+    $display("one-edge resets %0d, registers set before them %0d, registers checked against their reset values %0d",
+             edge_resets, registers_set, registers_checked);
     tb_top_tests.h.finish();
   end
 endmodule
