@@ -586,7 +586,8 @@ Offset      Name             Access Reset        Contents
 0x038       DEF_CMD          WO     -            1 reads the entry into DEF_DATA,
                                                  2 writes DEF_DATA to the entry
 0x03C       DEF_STATUS       RO     0            [0] busy, [2:1] error class of the
-                                                 last read
+                                                 last read (0 clean, 1 corrected,
+                                                 2 uncorrectable)
 0x040       CNT_CLEAR        WO     -            [0] 1 zeroes every counter
 0x044       OVF_COUNT        RO     0            valid overflow entries
 0x048       VERSION          RO     0x00010000   [31:16] major (1), [15:0] minor (0)
@@ -731,8 +732,10 @@ of every bank and an empty entry to every default-table row, one set per
 cycle. Counting the first cycle with ``rst_n`` high as cycle 0,
 ``s_search_ready`` and ``s_cmd_tready`` are low up to cycle max(2^SET_BITS,
 2^VRF_BITS) + 4 and rise in the next cycle (4,101 at full size, 13 at the
-reduced size), in which STATUS.init_done is set. s_axil is served from the
-first cycle after reset. The engine then stays disabled until software has
+reduced size), in which STATUS.init_done is set. STATUS.sweeping is 1 from
+cycle 0 while the init sweep runs and falls in that same cycle. s_axil is
+served from the first cycle after reset, so a transfer offered in cycle 0 is
+accepted in cycle 0. The engine then stays disabled until software has
 written its classes and set CTRL.enable.
 
 Memory errors

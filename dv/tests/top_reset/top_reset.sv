@@ -478,12 +478,13 @@ module top_reset;
 
   // The transfers offered in the first cycle after the reset. s_axil is
   // served from that cycle, so the STATUS read is accepted in cycle 0 and
-  // returns STATUS as it stands in cycle 1. The init sweep is still running
-  // and the engine is disabled with nothing in flight, so only idle is set.
+  // returns STATUS as it stands in cycle 1. The init sweep is still running,
+  // so sweeping is set, and the engine is disabled with nothing in flight, so
+  // idle is set too.
   // s_search and s_cmd take their transfers once the init sweep has ended.
   // No latency is given for rvalid, so it gets a bound.
   localparam int READ_DATA_LIMIT = 8;
-  localparam logic [31:0] FIRST_STATUS = 32'h0000_0002;
+  localparam logic [31:0] FIRST_STATUS = 32'h0000_000A;
 
   task automatic first_cycle_transfers();
     int search_at, cmd_at, read_at, data_at;
