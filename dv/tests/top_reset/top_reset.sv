@@ -289,6 +289,10 @@ module top_reset;
         row[way*SLOT_BITS+$urandom_range(SLOT_BITS-1)] ^= 1'b1;
         single++;
         tb_top_tests.h.bd_write_row(b, set, row);
+
+        // Each backdoor access takes one #0, and Verilator stops a time step
+        // after 10,000 of them, so a full-size bank is spread over cycles
+        if (set % 1024 == 1023) @(negedge tb_top_tests.h.clk);
       end
     end
     for (int vrf = 0; vrf <= tb_top_tests.h.search_vrf_max; vrf++)
