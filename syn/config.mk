@@ -68,18 +68,13 @@ export MACRO_PLACE_HALO = 2 2
 # narrow channel, so that unit gets a placement of its own
 export MACRO_PLACEMENT_TCL = $(if $(filter wtn_bank,$(WTN_UNIT)),$(WTN_ROOT)/syn/macros_wtn_bank.tcl)
 
-# The default-table macros of wtn_arb hang on a clock tree of their own,
-# later than the flops whose clock pins time its inputs, so hold repair there
-# aims 20 ps past zero to survive the routed parasitics
-ifeq ($(WTN_UNIT),wtn_arb)
+# The macros of wtn_arb (default table) and wtn_bank (rows) hang on a clock
+# tree of their own, later than the flops whose clock pins time their inputs,
+# so hold repair there aims 20 ps past zero to survive the routed parasitics.
+# A larger margin makes the repair buffer every write data pin of the bank
+# macros and stop at the flow's buffer limit.
+ifneq ($(filter wtn_arb wtn_bank,$(WTN_UNIT)),)
 export HOLD_SLACK_MARGIN = 20
-endif
-
-# The same holds for the row macros of wtn_bank, whose address and enable
-# inputs are timed from the clock pin of the s4 flops, about 15 ps ahead of
-# the macros at BC
-ifeq ($(WTN_UNIT),wtn_bank)
-export HOLD_SLACK_MARGIN = 30
 endif
 
 # Slack per corner, routed nets and the router's DRC count for make pnr
