@@ -39,16 +39,19 @@ module top_copies;
 
   // Data words of an entry laid out by Slot and entry formats, lowest way first
   function automatic void entry_words(int c, key_t key, int nh, output word_t words[4]);
+    copy_words(c, key_vrf(key), key_len(key), key_addr(key), nh, words);
+  endfunction
+
+  // The same for one copy of an expanded route, whose prefix carries the
+  // copy's expansion bits beyond the route's length
+  function automatic void copy_words(int c, int vrf, int len, addr_t prefix, int nh,
+                                     output word_t words[4]);
     bit [4*SLOT_PAYLOAD_BITS-1:0] payload;
-    int kind, width, p, stored, pos, taken, len, vrf;
-    addr_t prefix;
+    int kind, width, p, stored, pos, taken;
     kind = tb_top_tests.h.model.class_kind(c);
     width = kind_ways(kind);
     p = tb_top_tests.h.model.classes[c].p;
-    len = key_len(key);
-    vrf = key_vrf(key);
     stored = len > p ? len : p;
-    prefix = key_addr(key);
     payload = '0;
     pos = width * SLOT_PAYLOAD_BITS;
     for (int i = VRF_BITS - 1; i >= 0; i--) payload[--pos] = vrf[i];
@@ -153,13 +156,12 @@ module top_copies;
     tb_top_tests.h.wait_results();
   endtask
 
-  // The entry an INSERT placed, found by READ_SLOT over its candidate rows
-  task automatic locate(int c, key_t key, word_t words[4], output spot_t home, output bit found);
-    int rows[$];
-    int width, count, err;
+  // Entries holding exactly these words, found by READ_SLOT over a list of
+  // rows (bank * SETS + set); the last one found is returned
+  task automatic find_words(int rows[$], int width, word_t words[4], output int count,
+                            output spot_t spot);
+    int err;
     word_t seen;
-    width = kind_ways(tb_top_tests.h.model.class_kind(c));
-    tb_top_tests.h.model.candidate_rows(key, c, 1, rows);
     count = 0;
     foreach (rows[i]) begin
       int bank, set;
@@ -174,13 +176,30 @@ module top_copies;
         end
         if (!match) continue;
         count++;
-        home = '{bank, set, w};
+        spot = '{bank, set, w};
       end
     end
+  endtask
+
+  // The entry an INSERT placed, found by READ_SLOT over its candidate rows
+  task automatic locate(int c, key_t key, word_t words[4], output spot_t home, output bit found);
+    locate_copy(c, key, 0, 1, words, home, found);
+  endtask
+
+  // Copy j of a route of n copies, found over the candidate rows of that copy
+  task automatic locate_copy(int c, key_t key, int j, int n, word_t words[4], output spot_t home,
+                             output bit found);
+    int rows[$], own_rows[$];
+    int width, banks, count;
+    width = kind_ways(tb_top_tests.h.model.class_kind(c));
+    banks = tb_top_tests.h.model.class_banks[c].size();
+    tb_top_tests.h.model.candidate_rows(key, c, n, rows);
+    for (int i = j * banks; i < (j + 1) * banks; i++) own_rows.push_back(rows[i]);
+    find_words(own_rows, width, words, count, home);
     found = count == 1;
     if (!found) begin
-      tb_top_tests.h.fail($sformatf("INSERT %s: READ_SLOT found %0d entries over its candidate rows, expected 1",
-                                    key_str(key), count));
+      tb_top_tests.h.fail($sformatf("INSERT %s: READ_SLOT found %0d entries over the candidate rows of copy %0d, expected 1",
+                                    key_str(key), count, j));
       tb_top_tests.h.show_places(key_family(key), key_vrf(key), key_addr(key), key_len(key));
     end
   endtask
@@ -395,6 +414,465 @@ module top_copies;
     copy_case("four-way IPv6, copy in another bank", 1, 5, VRF_V6L, 100, 0, 1);
 `endif
     $display("copy cases run: %0d", cases_run);
+    tb_top_tests.h.finish();
+  end
+
+  // Copies that commands must still find: an INSERT of a route one of whose
+  // copies is gone, a route held twice in the overflow store, and a copy in a
+  // bank of another class of the same entry width
+
+  // An IPv4 address given in its V4_BITS bits
+  function automatic addr_t v4_addr(longint unsigned value);
+    return addr_t'(value) << (ADDR_BITS - V4_BITS);
+  endfunction
+
+  // Two IPv4 classes with one index end, so both index a route on the same
+  // prefix bits; the shorter one expands by one bit
+  task automatic fault_layout();
+`ifdef WTN_REDUCED
+    tb_top_tests.h.model.set_class(0, 4, 5, 5, 1);
+    tb_top_tests.h.model.set_class(1, 6, 8, 5, 1);
+    tb_top_tests.h.own(0, 1, 0);
+    tb_top_tests.h.own(1, 1, 1);
+`else
+    tb_top_tests.h.model.set_class(0, 16, 24, 17, 4);
+    tb_top_tests.h.model.set_class(1, 25, 32, 17, 4);
+    tb_top_tests.h.own(0, 4, 0);
+    tb_top_tests.h.own(4, 4, 1);
+`endif
+    layout();
+  endtask
+
+  task automatic read_ovf_count(string when, output int count);
+    logic [31:0] value;
+    tb_top_tests.h.quiesce();
+    tb_top_tests.h.read_ok(REG_OVF_COUNT, value);
+    count = int'(value);
+    $display("[%0d] %s: OVF_COUNT %0d", tb_top_tests.h.cycle, when, count);
+  endtask
+
+  task automatic expect_ovf_count(string when, int want);
+    int count;
+    read_ovf_count(when, count);
+    if (count != want)
+      tb_top_tests.h.fail($sformatf("%s: OVF_COUNT reads %0d, expected %0d", when, count, want));
+  endtask
+
+  // Searches sent back to back while a command runs, and their results
+  bit feeding = 0;
+  bit feed_family;
+  int feed_vrf;
+  addr_t feed_addr;
+  bit tallying = 0;
+  answer_t tally_want;
+  int tally_results, tally_other, tally_run, tally_longest;
+
+  initial if ($test$plusargs("top_copy_faults"))
+    forever begin
+      @(posedge tb_top_tests.h.clk);
+      if (feeding && tb_top_tests.h.search_queue.size() < 4)
+        tb_top_tests.h.search_now(feed_family, feed_vrf, feed_addr);
+    end
+
+  initial if ($test$plusargs("top_copy_faults"))
+    forever begin
+      @(posedge tb_top_tests.h.clk);
+      if (tallying && tb_top_tests.h.m_result_valid && tb_top_tests.h.m_result_ready) begin
+        answer_t seen;
+        seen = '{tb_top_tests.h.m_result_hit, int'(tb_top_tests.h.m_result_len),
+                 int'(tb_top_tests.h.m_result_nh)};
+        tally_results++;
+        if (seen != tally_want) begin
+          tally_other++;
+          tally_run++;
+          if (tally_run > tally_longest) tally_longest = tally_run;
+        end else tally_run = 0;
+      end
+    end
+
+  // Overflow entry beats A, B and C of a route, as Slot and entry formats gives them
+  function automatic void ovf_beats(bit family, int vrf, int len, addr_t prefix, int nh,
+                                    output beat_t beats[3]);
+    beat_t address[$];
+    beats[0] = '0;
+    beats[0][63] = 1'b1;
+    beats[0][62] = family;
+    beats[0][55:48] = 8'(len);
+    beats[0][47:32] = 16'(vrf);
+    beats[0][NH_BITS-1:0] = NH_BITS'(nh);
+    address_beats(family, prefix & prefix_mask(len), address);
+    beats[1] = address[0];
+    beats[2] = family ? address[1] : '0;
+  endfunction
+
+  // The fields the format defines; beat C carries no address bits for IPv4
+  function automatic bit ovf_match(beat_t seen[3], beat_t want[3]);
+    beat_t mask;
+    mask = '0;
+    mask[63:62] = '1;
+    mask[55:32] = '1;
+    mask[NH_BITS-1:0] = '1;
+    if (((seen[0] ^ want[0]) & mask) != 0 || seen[1] != want[1]) return 0;
+    return !want[0][62] || seen[2] == want[2];
+  endfunction
+
+  task automatic read_ovf(int index, output beat_t beats[3], output bit good);
+    cpl_t cpl;
+    beat_t none[3];
+    none = '{0, 0, 0};
+    tb_top_tests.h.send(slot_cmd(OP_READ_SLOT, 1, 0, index, 0, none, tb_top_tests.h.next_tag()));
+    tb_top_tests.h.last_cpl(cpl);
+    beats = '{0, 0, 0};
+    good = cpl.beats[0][59:56] == ST_OK && cpl.beats.size() == 4;
+    if (!good) begin
+      tb_top_tests.h.fail($sformatf("READ_SLOT overflow entry %0d: status %0d, %0d beats", index,
+                                    cpl.beats[0][59:56], cpl.beats.size()));
+      return;
+    end
+    beats = '{cpl.beats[1], cpl.beats[2], cpl.beats[3]};
+  endtask
+
+  task automatic show_ovf(string when, int index, beat_t beats[3]);
+    $display("[%0d] %s: overflow entry %0d reads A %016h B %016h C %016h", tb_top_tests.h.cycle,
+             when, index, beats[0], beats[1], beats[2]);
+  endtask
+
+  // INSERT of a route already present whose copy 0 WRITE_SLOT has emptied.
+  // The INSERT must complete EXISTS and change nothing, and every search of
+  // copy 1 sent meanwhile must hit the route.
+  task automatic exists_lost_case();
+    string name;
+    key_t key;
+    addr_t prefix, probe_addr, copy_prefix[2];
+    int c, vrf, len, p, n, nh, nh_second, count;
+    word_t words[2][4], words_second[4], empty[4];
+    spot_t spots[2], spot;
+    int rows[$], copy0_rows[$];
+    bit found, good;
+    logic [31:0] value;
+
+    name = "INSERT of a route with copy 0 gone";
+    c = 0;
+    vrf = 1;
+    nh = 5;
+    nh_second = 9;
+`ifdef WTN_REDUCED
+    len = 4;
+    prefix = v4_addr(8'hA0);
+    probe_addr = v4_addr(8'hA9);
+`else
+    len = 16;
+    prefix = v4_addr(32'h0A14_0000);
+    probe_addr = v4_addr(32'h0A14_8009);
+`endif
+    fault_layout();
+    key = make_key(0, vrf, len, prefix);
+    p = tb_top_tests.h.model.classes[c].p;
+    n = tb_top_tests.h.model.copies(0, len);
+    if (tb_top_tests.h.model.class_of(0, len) != c || n != 2) begin
+      tb_top_tests.h.fail($sformatf("%s: %s is in class %0d with %0d copies, expected class %0d with 2",
+                                    name, key_str(key), tb_top_tests.h.model.class_of(0, len), n, c));
+      return;
+    end
+    for (int j = 0; j < 2; j++) begin
+      copy_prefix[j] = prefix | (addr_t'(j) << (ADDR_BITS - p));
+      copy_words(c, vrf, len, copy_prefix[j], nh, words[j]);
+    end
+    copy_words(c, vrf, len, copy_prefix[0], nh_second, words_second);
+    foreach (empty[k]) empty[k] = '0;
+    if (((probe_addr ^ copy_prefix[1]) & prefix_mask(p)) != 0) begin
+      tb_top_tests.h.fail($sformatf("%s: search address %s is not in copy 1", name,
+                                    addr_str(0, probe_addr)));
+      return;
+    end
+
+    // Insert and find both copies
+    $display("[%0d] %s: %s next hop %0d, %0d copies of /%0d", tb_top_tests.h.cycle, name,
+             key_str(key), nh, n, p);
+    tb_top_tests.h.insert(0, vrf, len, prefix, nh);
+    expect_status({name, ": first INSERT"}, ST_OK, good);
+    if (!good) return;
+    for (int j = 0; j < 2; j++) begin
+      locate_copy(c, key, j, n, words[j], spots[j], found);
+      if (!found) return;
+      $display("[%0d] %s: copy %0d (%s) at %s reads %016h", tb_top_tests.h.cycle, name, j,
+               addr_str(0, copy_prefix[j]), spot_str(spots[j]), words[j][0]);
+    end
+    tb_top_tests.h.model.candidate_rows(key, c, n, rows);
+    for (int i = 0; i < rows.size() / n; i++) copy0_rows.push_back(rows[i]);
+    probe({name, ", after the first INSERT"}, 0, vrf, probe_addr, len, nh);
+
+    // Empty copy 0
+    write_slot(spots[0].bank, spots[0].set, spots[0].way, '0);
+    expect_entry({name, ", after WRITE_SLOT"}, spots[0], 1, empty);
+    expect_entry({name, ", after WRITE_SLOT"}, spots[1], 1, words[1]);
+    tb_top_tests.h.read_ok(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + 4), value);
+    $display("[%0d] %s: WRITE_SLOT emptied %s, copy 1 still reads %016h, CLASS_OCC %0d reads %0d",
+             tb_top_tests.h.cycle, name, spot_str(spots[0]), words[1][0], c, value);
+    if (value != 1)
+      tb_top_tests.h.fail($sformatf("%s: CLASS_OCC %0d reads %0d after WRITE_SLOT, expected 1", name,
+                                    c, value));
+
+    // Second INSERT with searches of copy 1 back to back
+    tally_want = '{1, len, nh};
+    tally_results = 0;
+    tally_other = 0;
+    tally_run = 0;
+    tally_longest = 0;
+    feed_family = 0;
+    feed_vrf = vrf;
+    feed_addr = probe_addr;
+    tallying = 1;
+    feeding = 1;
+    repeat (20) @(posedge tb_top_tests.h.clk);
+    tb_top_tests.h.insert(0, vrf, len, prefix, nh_second);
+    expect_status({name, ": second INSERT"}, ST_EXISTS, good);
+    repeat (20) @(posedge tb_top_tests.h.clk);
+    feeding = 0;
+    tb_top_tests.h.wait_results();
+    tallying = 0;
+    $display("[%0d] %s: second INSERT done, %0d searches of %s, %0d not hit /%0d nh %0d, longest run %0d",
+             tb_top_tests.h.cycle, name, tally_results, addr_str(0, probe_addr), tally_other, len, nh,
+             tally_longest);
+    if (tally_other != 0)
+      tb_top_tests.h.fail($sformatf("%s: %0d of %0d searches of %s during the INSERT did not hit /%0d nh %0d (longest run %0d)",
+                                    name, tally_other, tally_results, addr_str(0, probe_addr), len,
+                                    nh, tally_longest));
+
+    // Nothing changed: copy 1 as it was, copy 0 still absent
+    expect_entry({name, ", after the second INSERT"}, spots[1], 1, words[1]);
+    find_words(copy0_rows, 1, words_second, count, spot);
+    if (count != 0)
+      tb_top_tests.h.fail($sformatf("%s: copy 0 with next hop %0d placed %0d times after EXISTS, expected none",
+                                    name, nh_second, count));
+    find_words(copy0_rows, 1, words[0], count, spot);
+    if (count != 0)
+      tb_top_tests.h.fail($sformatf("%s: copy 0 with next hop %0d placed %0d times after EXISTS, expected none",
+                                    name, nh, count));
+
+    // Put copy 0 back, so the banks hold the model's route again
+    write_slot(spots[0].bank, spots[0].set, spots[0].way, words[0][0]);
+    probe({name, ", copy 0 written back"}, 0, vrf, copy_prefix[0], len, nh);
+    probe({name, ", copy 0 written back"}, 0, vrf, probe_addr, len, nh);
+  endtask
+
+  // A route of no class, stored a second time in the overflow store by
+  // WRITE_SLOT. MODIFY must rewrite both entries, DELETE must clear both.
+  task automatic ovf_twice_case(bit remove);
+    string name;
+    key_t key;
+    addr_t prefix, probe_addr;
+    int vrf, len, nh, nh_new, home, copy, count;
+    beat_t want[3], want_new[3], seen[3];
+    bit good;
+
+    name = remove ? "DELETE of a route held twice in the overflow store" :
+        "MODIFY of a route held twice in the overflow store";
+    vrf = 2;
+    nh = 3;
+    nh_new = 7;
+`ifdef WTN_REDUCED
+    len = 3;
+    prefix = v4_addr(8'h60);
+    probe_addr = v4_addr(8'h61);
+`else
+    len = 12;
+    prefix = v4_addr(32'h6010_0000);
+    probe_addr = v4_addr(32'h6011_2233);
+`endif
+    fault_layout();
+    key = make_key(0, vrf, len, prefix);
+    if (tb_top_tests.h.model.class_of(0, len) >= 0) begin
+      tb_top_tests.h.fail($sformatf("%s: a class covers /%0d", name, len));
+      return;
+    end
+    ovf_beats(0, vrf, len, prefix, nh, want);
+    ovf_beats(0, vrf, len, prefix, nh_new, want_new);
+    expect_ovf_count({name, ", before INSERT"}, 0);
+
+    // Insert and find the overflow entry
+    $display("[%0d] %s: %s next hop %0d", tb_top_tests.h.cycle, name, key_str(key), nh);
+    tb_top_tests.h.insert(0, vrf, len, prefix, nh);
+    expect_status({name, ": INSERT"}, ST_OK, good);
+    if (!good) return;
+    expect_ovf_count({name, ", after INSERT"}, 1);
+    home = -1;
+    copy = -1;
+    count = 0;
+    for (int i = 0; i < OVF_DEPTH; i++) begin
+      read_ovf(i, seen, good);
+      if (!good) return;
+      if (seen[0][63]) show_ovf({name, ", after INSERT"}, i, seen);
+      if (ovf_match(seen, want)) begin
+        home = i;
+        count++;
+      end else if (!seen[0][63] && copy < 0) copy = i;
+    end
+    if (count != 1 || copy < 0) begin
+      tb_top_tests.h.fail($sformatf("%s: READ_SLOT found the route in %0d overflow entries, expected 1, and free entry %0d",
+                                    name, count, copy));
+      return;
+    end
+    $display("[%0d] %s: INSERT placed the route in overflow entry %0d", tb_top_tests.h.cycle, name,
+             home);
+    probe({name, ", after INSERT"}, 0, vrf, probe_addr, len, nh);
+
+    // Second overflow entry of the same route
+    tb_top_tests.h.send(slot_cmd(OP_WRITE_SLOT, 1, 0, copy, 0, want, tb_top_tests.h.next_tag()));
+    expect_status($sformatf("%s: WRITE_SLOT of overflow entry %0d", name, copy), ST_OK, good);
+    read_ovf(copy, seen, good);
+    show_ovf({name, ", after WRITE_SLOT"}, copy, seen);
+    if (!ovf_match(seen, want))
+      tb_top_tests.h.fail($sformatf("%s: overflow entry %0d does not read back as written", name,
+                                    copy));
+    expect_ovf_count({name, ", after WRITE_SLOT"}, 2);
+    probe({name, ", after WRITE_SLOT"}, 0, vrf, probe_addr, len, nh);
+
+    if (!remove) begin
+      tb_top_tests.h.modify(0, vrf, len, prefix, nh_new);
+      expect_status({name, ": MODIFY"}, ST_OK, good);
+      for (int i = 0; i < 2; i++) begin
+        int index;
+        index = i == 0 ? home : copy;
+        read_ovf(index, seen, good);
+        show_ovf({name, ", after MODIFY"}, index, seen);
+        if (!ovf_match(seen, want_new))
+          tb_top_tests.h.fail($sformatf("%s: overflow entry %0d reads next hop %0d after MODIFY, expected %0d",
+                                        name, index, seen[0][NH_BITS-1:0], nh_new));
+      end
+      expect_ovf_count({name, ", after MODIFY"}, 2);
+      probe({name, ", after MODIFY"}, 0, vrf, probe_addr, len, nh_new);
+    end else begin
+      tb_top_tests.h.delete_route(0, vrf, len, prefix);
+      expect_status({name, ": DELETE"}, ST_OK, good);
+      for (int i = 0; i < 2; i++) begin
+        int index;
+        index = i == 0 ? home : copy;
+        read_ovf(index, seen, good);
+        show_ovf({name, ", after DELETE"}, index, seen);
+        if (seen[0][63])
+          tb_top_tests.h.fail($sformatf("%s: overflow entry %0d still valid after DELETE", name, index));
+      end
+      expect_ovf_count({name, ", after DELETE"}, 0);
+      probe({name, ", after DELETE"}, 0, vrf, probe_addr, 0, -1);
+    end
+  endtask
+
+  // A route of class 1 whose entry WRITE_SLOT has copied into the row of a
+  // class 0 bank that searches of the route read. DELETE must clear both
+  // entries, MODIFY must rewrite both.
+  task automatic other_class_case(bit remove);
+    string name;
+    key_t key;
+    addr_t prefix, probe_addr;
+    int c, c_other, vrf, len, nh, nh_new, bank, own_set;
+    word_t words[4], words_new[4], empty[4];
+    spot_t home, copy;
+    bit found, good;
+
+    name = remove ? "DELETE of a route with a copy in another class" :
+        "MODIFY of a route with a copy in another class";
+    c = 1;
+    c_other = 0;
+    vrf = 3;
+    nh = 6;
+    nh_new = 9;
+`ifdef WTN_REDUCED
+    len = 7;
+    prefix = v4_addr(8'hC2);
+    probe_addr = v4_addr(8'hC3);
+`else
+    len = 26;
+    prefix = v4_addr(32'hC2A0_0040);
+    probe_addr = v4_addr(32'hC2A0_0041);
+`endif
+    fault_layout();
+    key = make_key(0, vrf, len, prefix);
+    if (tb_top_tests.h.model.class_of(0, len) != c) begin
+      tb_top_tests.h.fail($sformatf("%s: /%0d is in class %0d, expected %0d", name, len,
+                                    tb_top_tests.h.model.class_of(0, len), c));
+      return;
+    end
+    entry_words(c, key, nh, words);
+    entry_words(c, key, nh_new, words_new);
+    foreach (empty[k]) empty[k] = '0;
+
+    // Insert and find the entry
+    $display("[%0d] %s: %s next hop %0d in class %0d", tb_top_tests.h.cycle, name, key_str(key), nh,
+             c);
+    tb_top_tests.h.insert(0, vrf, len, prefix, nh);
+    expect_status({name, ": INSERT"}, ST_OK, good);
+    if (!good) return;
+    occupancy[c]++;
+    locate(c, key, words, home, found);
+    if (!found) return;
+    $display("[%0d] %s: INSERT placed the entry at %s, reads %016h", tb_top_tests.h.cycle, name,
+             spot_str(home), words[0]);
+
+    // The copy goes to the row that a search of the route reads in the
+    // lowest bank of class 0. Both classes end the index at P and this
+    // prefix has zeros in the fixed-tag bits class 1 has beyond class 0, so
+    // the row is also where the entry would sit if its own class owned
+    // that bank.
+    bank = tb_top_tests.h.model.class_banks[c_other][0];
+    copy.bank = bank;
+    copy.set = int'(tb_top_tests.h.model.copy_set(c_other, vrf, prefix, bank));
+    own_set = int'(tb_top_tests.h.model.copy_set(c, vrf, prefix, bank));
+    if (own_set != copy.set) begin
+      tb_top_tests.h.fail($sformatf("%s: bank %0d set %0d under class %0d, set %0d under class %0d",
+                                    name, bank, copy.set, c_other, own_set, c));
+      return;
+    end
+    free_position(copy.bank, copy.set, 1, -1, copy.way);
+    if (copy.way < 0) begin
+      tb_top_tests.h.fail($sformatf("%s: no free way in bank %0d set %0d", name, copy.bank,
+                                    copy.set));
+      return;
+    end
+    write_slot(copy.bank, copy.set, copy.way, words[0]);
+    occupancy[c_other]++;
+    expect_entry({name, ", after WRITE_SLOT"}, copy, 1, words);
+    $display("[%0d] %s: WRITE_SLOT of the same word at %s (class %0d)", tb_top_tests.h.cycle, name,
+             spot_str(copy), c_other);
+    check_occupancy({name, ", after WRITE_SLOT"});
+    probe({name, ", after WRITE_SLOT"}, 0, vrf, probe_addr, len, nh);
+
+    if (!remove) begin
+      tb_top_tests.h.modify(0, vrf, len, prefix, nh_new);
+      expect_status({name, ": MODIFY"}, ST_OK, good);
+      expect_entry({name, ", after MODIFY, entry placed by INSERT"}, home, 1, words_new);
+      expect_entry($sformatf("%s, after MODIFY, copy in class %0d", name, c_other), copy, 1,
+                   words_new);
+      probe({name, ", after MODIFY"}, 0, vrf, probe_addr, len, nh_new);
+      check_occupancy({name, ", after MODIFY"});
+    end else begin
+      tb_top_tests.h.delete_route(0, vrf, len, prefix);
+      expect_status({name, ": DELETE"}, ST_OK, good);
+      occupancy[c]--;
+      occupancy[c_other]--;
+      expect_entry({name, ", after DELETE, entry placed by INSERT"}, home, 1, empty);
+      expect_entry($sformatf("%s, after DELETE, copy in class %0d", name, c_other), copy, 1,
+                   empty);
+      probe({name, ", after DELETE"}, 0, vrf, probe_addr, 0, -1);
+      check_occupancy({name, ", after DELETE"});
+    end
+  endtask
+
+  initial if ($test$plusargs("top_copy_faults")) begin
+    string which;
+    which = "";
+    void'($value$plusargs("CASE=%s", which));
+    tb_top_tests.h.max_cycles = 1_000_000;
+    tb_top_tests.h.search_rate = 0;
+    tb_top_tests.h.start();
+    case (which)
+      "exists_lost": exists_lost_case();
+      "ovf_twice_modify": ovf_twice_case(0);
+      "ovf_twice_delete": ovf_twice_case(1);
+      "other_class_modify": other_class_case(0);
+      "other_class_delete": other_class_case(1);
+      default: tb_top_tests.h.fail($sformatf("no copy case named '%s'", which));
+    endcase
     tb_top_tests.h.finish();
   end
 endmodule
