@@ -164,7 +164,8 @@ before a search was accepted is seen complete by that search. The command in
 flight when a search is accepted is seen either complete or not started for
 each address: a multi-copy insert becomes visible as a whole, and copies of a
 route being deleted or modified may change one by one, but one search only ever
-reads one copy of a route. Commands accepted after the search are not seen. A
+reads one of the copies that commands place (copies that WRITE_SLOT adds may
+match the same search). Commands accepted after the search are not seen. A
 search issued in the cycle in which one of its slots is written sees either
 the old or the new row, decided by cycle order inside the block. The testbench
 must accept both.

@@ -15,17 +15,46 @@ tallies of ``make test``, ``make regress``, ``make formal`` and
 when it passes again. A name in the first column that is no test or proof
 fails ``make test`` and ``make formal``.
 
-========================= ==================================================
-Test                      Reason
-========================= ==================================================
-top_acl_path              Full size, ``make regress`` only. Its last run
-                          failed with its class writes refused (SLVERR),
-                          because ``+top_acl_path`` also started top_acl in
-                          the same simulation. top_acl now ignores that
-                          plusarg, and top_acl_path_reduced passes in
-                          ``make test``. The full-size run has not been made
-                          since.
-========================= ==================================================
+===================================== ===================================================
+Test                                  Reason
+===================================== ===================================================
+top_acl_path                          Full size, ``make regress`` only. Its last run
+                                      failed with its class writes refused (SLVERR),
+                                      because ``+top_acl_path`` also started top_acl in
+                                      the same simulation. top_acl now ignores that
+                                      plusarg, and top_acl_path_reduced passes in
+                                      ``make test``. The full-size run has not been made
+                                      since.
+top_copies_exists_lost_reduced        An INSERT of a two-copy route whose copy 0
+                                      WRITE_SLOT has emptied completes EXISTS, but 90
+                                      searches in a row of the copy left miss while it
+                                      runs. The exists check of the later copies comes
+                                      after the pending register is raised, and the
+                                      pending register hides the route.
+top_copies_exists_lost                The same at full size, a /16 in a class with
+                                      P = 17 (``make regress`` only).
+top_copies_ovf_twice_modify_reduced   MODIFY of a route that the overflow store holds
+                                      twice rewrites only the lowest matching entry, so
+                                      the other keeps its old next hop.
+top_copies_ovf_twice_modify           The same at full size, a /12 (``make regress``
+                                      only).
+top_copies_ovf_twice_delete_reduced   DELETE of a route that the overflow store holds
+                                      twice clears only the lowest matching entry, so
+                                      OVF_COUNT reads 1 and searches still hit it.
+top_copies_ovf_twice_delete           The same at full size, a /12 (``make regress``
+                                      only).
+top_copies_other_class_modify_reduced MODIFY leaves the old next hop in a copy that
+                                      WRITE_SLOT stored in a bank of another class of the
+                                      same family and entry width, and searches return
+                                      it. DELETE and MODIFY reach only the banks of the
+                                      route's own class.
+top_copies_other_class_modify         The same at full size, a /26 (``make regress``
+                                      only).
+top_copies_other_class_delete_reduced DELETE leaves such a copy, and searches still hit
+                                      the route.
+top_copies_other_class_delete         The same at full size, a /26 (``make regress``
+                                      only).
+===================================== ===================================================
 
 Features not yet built
 ----------------------
@@ -203,3 +232,18 @@ Weaknesses
 - The engines testbench and the walk cases are compiled at -O0, because
   Verilator turns their directed cases into one coroutine that gcc takes most
   of half an hour to compile with optimization.
+- The command bounds take n as 1 for a route held in the overflow store, but
+  DELETE and MODIFY of an expanded route that spilled there still step
+  through all 2^(P - L) copies with a READ_KEY and a NOP each, so under
+  saturating searches a /16 in a class with P = 24 can take about 8,192
+  cycles against the stated 4,776. This was found by reading the RTL and
+  has not been run.
+- Route commands compare the whole stored tag, but searches compare only
+  the first max(L, B) - SET_BITS bits of it. An entry that WRITE_SLOT stores
+  with nonzero tag bits beyond its length is hit by searches and reached by
+  no DELETE, MODIFY or exists check. The interface specification has no
+  route counterpart of the ACL rule that commands find a stored rule only
+  when it equals what ACL_INSERT would store.
+- An INSERT that ends EXISTS after its copy 0 walked leaves the moved
+  entries in their new rows, which READ_SLOT can see, while the
+  specification says for EXISTS that nothing was changed.
