@@ -185,6 +185,25 @@ top_copies   A route with copies that WRITE_SLOT stores beside its own entry:
              banks, and two-way IPv6 in the other bank only, since it fills
              its set. CI runs the reduced size and ``make regress`` the full
              size.
+top_copies_* Copies that commands must still find, each case at both sizes
+(cases)      (``+top_copy_faults +CASE=...``). exists_lost inserts a
+             two-copy route again after WRITE_SLOT has emptied its copy 0,
+             with searches of copy 1 sent back to back from before the INSERT
+             until after its completion. The INSERT must complete EXISTS and
+             leave both rows as they were, and every search must hit the
+             route. ovf_twice_modify and ovf_twice_delete write the overflow
+             entry of a route that no class covers into a second, free entry,
+             so that OVF_COUNT reads 2. After MODIFY both entries must read
+             back with the new next hop, and after DELETE both must be
+             invalid, OVF_COUNT must read 0 and a search must miss.
+             other_class_modify and other_class_delete store a route of the
+             longer of two IPv4 classes and write its slot into the row of a
+             bank of the shorter class that searches of the route read.
+             MODIFY and DELETE must act on that copy as well. Full size:
+             classes [16,24] and [25,32] with P = 17 on four banks each, with
+             a /16, a /12 and a /26. Reduced size: classes [4,5] and [6,8]
+             with P = 5 on one bank each, with a /4, a /3 and a /7. All ten
+             runs fail on the present design (see the known issues).
 top_ecc      Use case 4. Single-bit flips in slots holding IPv4 and IPv6
              routes, alone and several at once across banks, and in both
              default tables, each repaired within 4,096 cycles with the flag
