@@ -89,13 +89,6 @@ Sign-off
   by step, not as one run of the target, and not on the present netlist. The
   present netlist passes top_smoke and the reset check (``make gatesim``),
   which are simulations, not a proof.
-- make pnr has not passed under the present SDC, because wtn_bank,
-  wtn_slot_pipe and wtn_acl_ovf have not been laid out under its boundary
-  budgets yet, so the block's layout is not signed off, and the README does
-  not claim 320 MHz for those units. The RTL of wtn_bank, wtn_slot_pipe and
-  wtn_acl_ovf is unchanged since their last layouts, which met every
-  criterion under the earlier SDC, whose port delays were a fifth of the
-  period on each side of every boundary.
 - The glue of ``wtn_top`` (the issue mux, the result credit, the class
   occupancy counters and the response fields) is not laid out, because
   ``make pnr`` lays out the thirteen units alone. Its setup is timed only by
@@ -111,12 +104,6 @@ Sign-off
   units at a boundary comes off hold or setup there. Only the assembled
   block, timed with its real clock tree, can show that the units meet
   together. That has not been done.
-- wtn_key and wtn_ovf were laid out under the SDC before ``rst_n`` got its
-  reset class, when ``rst_n`` was due at 0.30 of the period rather than
-  0.10. That SDC differs only in the maximum input delay of ``rst_n``, which
-  was later, so every setup check of those two layouts was at least as
-  strict as now and every hold check the same. They were not laid out again
-  under the present SDC.
 - The full-size runs of top_copies, top_reset_edge (and its power-up seeds)
   and top_checkers_flush and top_checkers_reflush, which only
   ``make regress`` runs, have not been run on this RTL, because the

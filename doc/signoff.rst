@@ -392,34 +392,30 @@ Worst paths, full size, before placement                        Slack (ps)
 ``s_cmd_tdata`` to the packet check of ``wtn_cmd``              +1,252.2
 =============================================================== ==========
 
-Each unit with figures below was laid out by ``make pnr-unit-<unit>`` on three
-cores, two at a time, and reported by ``scripts/pnr_report.py``, and each
-meets every criterion. Slack is in ps, area is that of the cells and macros,
-the minutes are the summed wall time of the flow's steps and the peak is the
-largest memory of any step. wtn_key and wtn_ovf were laid out under the first
-form of these budgets, in which ``rst_n`` was due at 0.30 of the period. That
-form differs from the present SDC only in a later maximum input delay of
-``rst_n``, so every setup check of those two layouts was at least as strict
-and every hold check the same. wtn_arb's first layout ended 3.2 ps short of
-hold at BC, and with its hold repair aiming 20 ps past zero
-(``syn/config.mk``) the second meets it. wtn_bank, wtn_slot_pipe and
-wtn_acl_ovf have not been laid out under these budgets yet, so ``make pnr``
-has not passed (see the known issues).
+Every unit was laid out by ``make pnr-unit-<unit>`` on three cores, two at a
+time, and the thirteen were reported together by ``scripts/pnr_report.py``,
+which is what ``make pnr`` runs. Every unit meets every criterion. Slack is in
+ps, area is that of the cells and macros, the minutes are the summed wall time
+of the flow's steps and the peak is the largest memory of any step. The hold
+repair of wtn_arb and wtn_bank aims 20 ps past zero (``syn/config.mk``),
+because at the flow's default margin their BC hold after routing ends a few
+ps below zero, on inputs timed from a flop's clock pin that the tree reaches
+before their macros.
 
 ============= =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== ===========
 Unit          Area um2    Util %      Cells       Macros      Setup WC    Hold WC     Setup BC    Hold BC     Nets        Unrouted    DRC         Minutes     Peak MB
 ============= =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== ===========
 wtn_sched     21.4        43.1        186         0           +403.2      +66.6       +612.8      +33.5       199         0           0           1.6         1,090
-wtn_bank      not run
+wtn_bank      6,606.4     40.8        2,507       4           +944.7      +38.8       +1,025.0    +4.9        3,371       0           0           11.7        4,685
 wtn_cmd       958.5       44.2        6,899       0           +590.6      +42.3       +732.4      +32.0       7,490       0           0           12.8        3,067
 wtn_arb       2,902.2     41.3        9,725       16          +393.0      +17.9       +745.4      +7.0        10,315      0           0           23.1        4,668
-wtn_slot_pipe not run
+wtn_slot_pipe 2,173.3     29.2        10,497      0           +587.3      +6.7        +842.7      +13.7       11,849      0           0           17.6        6,292
 wtn_ecc       1,768.3     41.6        13,429      0           +191.2      +58.7       +288.3      +33.4       14,182      0           0           19.5        4,941
 wtn_csr       2,285.3     25.4        18,412      0           +164.3      +57.2       +240.2      +35.3       18,889      0           0           34.1        7,470
 wtn_del       1,788.6     28.1        12,652      0           +568.8      +42.0       +710.6      +33.1       14,539      0           0           27.2        6,034
-wtn_key       2,332.7     42.3        19,237      0           +385.4      +12.2       +1,015.8    +18.6       20,804      0           0           66.2        6,773
+wtn_key       2,332.7     42.3        19,237      0           +385.4      +12.2       +1,015.8    +18.6       20,804      0           0           36.3        6,505
 wtn_cmp       2,788.5     43.3        19,595      0           +498.1      +10.0       +1,016.6    +16.1       21,141      0           0           41.0        7,215
 wtn_ins       4,248.9     41.3        30,706      0           +239.7      +36.9       +603.7      +25.5       31,868      0           0           76.4        10,844
-wtn_ovf       3,109.7     41.1        19,981      0           +682.1      +49.2       +1,022.8    +20.7       19,989      0           0           79.0        8,375
-wtn_acl_ovf   not run
+wtn_ovf       3,109.7     41.1        19,981      0           +682.1      +49.2       +1,022.8    +20.7       19,989      0           0           50.2        8,392
+wtn_acl_ovf   2,172.2     41.7        14,162      0           +861.5      +30.8       +1,024.9    +21.9       14,439      0           0           24.9        5,742
 ============= =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== ===========
