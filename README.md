@@ -49,7 +49,11 @@ FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
   Short routes are expanded in the shortest class and stay hidden behind the
   pending register until every copy is placed. FLUSH_VRF sends any way that
   reads back wrong to the fault queue, so it ends within its bound under any
-  fault.
+  fault. DELETE and MODIFY reach every copy in the route's own row, in the
+  other banks of its class and in the overflow store, but not a second
+  overflow entry or a copy in a bank of another class that WRITE_SLOT has
+  stored, and an INSERT of a route whose copy 0 is gone hides the route
+  from searches while it runs (see the known issues).
 - When every candidate row of a copy is full, the insert moves resident entries
   to their rows in other banks, up to 8 moves deep, through the inverse skew.
   Each bank mixes the folded VRF and fixed tag through its own matrix, so the
@@ -123,7 +127,7 @@ the units (release 1.0 with the stuck window); see the known issues.
 | --- | --- | --- | --- |
 | Search latency | one constant, at most 16 cycles | 12 cycles on every result | `make regress`, every top-level test |
 | Searches accepted under saturating load while updates run | at least 15 in every 16 cycles | at least 15 in all 24,842 windows (lookup), 155,398 windows (churn) | `make regress`, top_lookup, top_churn |
-| Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz); 320 MHz is met in both synthesis runs below and in the ten unit layouts made under the boundary budgets, and not yet shown for wtn_bank, wtn_slot_pipe and wtn_acl_ovf under those budgets | `make regress`, top_lookup, top_churn, `make pnr`, `make synth` |
+| Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz). 320 MHz is met in both synthesis runs below and in the layouts of all thirteen units under the boundary budgets. The assembled block has not been timed with its clock tree, so skew between the units is not covered (see the known issues) | `make regress`, top_lookup, top_churn; `make pnr-unit-<unit>`; `make synth`, `make synth-pnr` |
 | Results against the reference model | every result | 56,991 of 56,991 with 2,404 routes of the clustered length mix | `make regress`, top_lookup |
 | Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.74 maintenance cycles and 80.9 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,618,838 16-cycle windows, 1 scrub pass, 1,660,734 results checked. 2,000 operations: 4.55 and 77.6, occupancy 74.9% to 75.1% | `make churn`, top_churn_long; `make regress`, top_churn |
 | First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 89.37% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 90.55% (75.98%), two-way IPv6 class on three banks 88.34% (70.69%), one IPv4 table in VRFs 0 to 63 91.15% (78.54%); every FULL printed with its prefix and the occupancy | `make fill`, top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact |
@@ -145,7 +149,7 @@ the units (release 1.0 with the stuck window); see the known issues.
 | CI time | aims at half an hour | 36.4 minutes and 66.8 CPU minutes, held to two cores beside two layouts and the full-size synthesis, 87 passed, 0 failed (every step in the verification plan, section Continuous integration) | the CI script `.ci/run` |
 | Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 657,188 cells and 885,014.7 um2 with 544 macros, worst setup slack +634.1 ps at WC before placement (`s_search_valid` to `s_search_ready`), no failing path (worst paths in the physical sign-off, section Results) | `make synth` |
 | Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (167,686 cells, 37,674.2 um2, 24 macros, worst setup slack +390.9 ps under the block's port budgets) passes top_smoke against the reference model (3,135 searches, 0 errors), and every control output is known 4 cycles after reset from unknown state | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset) |
-| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks: ten of the thirteen units routed, each meeting every criterion (wtn_sched, wtn_cmd, wtn_arb, wtn_ecc, wtn_csr, wtn_del, wtn_key, wtn_cmp, wtn_ins and wtn_ovf); wtn_bank, wtn_slot_pipe and wtn_acl_ovf not laid out again under these budgets yet, so the block's layout is not signed off (see the known issues); worst setup slack +164.3 ps (wtn_csr, WC), worst hold slack +7.0 ps (wtn_arb, BC); every unit's figures in `doc/signoff.rst` | `make pnr-unit-<unit>`, `scripts/pnr_report.py`, `make budgets` |
+| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all thirteen units routed under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks, each meeting every criterion. The worst setup slack is +164.3 ps (wtn_csr, WC) and the worst hold slack +4.9 ps (wtn_bank, BC). The budgets leave no allowance for skew between the units, and the glue of `wtn_top` is not laid out (see the known issues). Every unit's figures are in the sign-off notes, section Results | `make pnr-unit-<unit>` for each unit, `scripts/pnr_report.py` (what `make pnr` runs), `make budgets` |
 
 The known issues, from failing tests to departures from the requirements,
 stand in one list, the Known issues in `doc/`.
