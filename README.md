@@ -57,7 +57,7 @@ FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
 - When every candidate row of a copy is full, the insert moves resident entries
   to their rows in other banks, up to 8 moves deep, through the inverse skew.
   Each bank mixes the folded VRF and fixed tag through its own matrix, so the
-  dense fills reach 88% to 91% of a class's slots (`make fill`).
+  dense fills reach 87% to 91% of a class's slots (`make fill`).
 - Registers on s_axil for identity and VERSION, control and the enable check,
   classes and bank ownership, density warnings, the default-table window,
   counters, the fault queue and interrupts, with the C header `sw/wtn_regs.h`.
@@ -129,8 +129,8 @@ the units (release 1.0 with the stuck window); see the known issues.
 | Searches accepted under saturating load while updates run | at least 15 in every 16 cycles | at least 15 in all 24,842 windows (lookup), 155,398 windows (churn) | `make regress`, top_lookup, top_churn |
 | Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz). 320 MHz is met in both synthesis runs below and in the layouts of all thirteen units under the boundary budgets. The assembled block has not been timed with its clock tree, so skew between the units is not covered (see the known issues) | `make regress`, top_lookup, top_churn; `make pnr-unit-<unit>`; `make synth`, `make synth-pnr` |
 | Results against the reference model | every result | 56,991 of 56,991 with 2,404 routes of the clustered length mix | `make regress`, top_lookup |
-| Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.74 maintenance cycles and 80.9 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,618,838 16-cycle windows, 1 scrub pass, 1,660,734 results checked. 2,000 operations: 4.55 and 77.6, occupancy 74.9% to 75.1% | `make churn`, top_churn_long; `make regress`, top_churn |
-| First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 89.37% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 90.55% (75.98%), two-way IPv6 class on three banks 88.34% (70.69%), one IPv4 table in VRFs 0 to 63 91.15% (78.54%); every FULL printed with its prefix and the occupancy | `make fill`, top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact |
+| Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.63 maintenance cycles and 79.1 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,582,166 16-cycle windows, 1 scrub pass, 1,626,882 results checked. 2,000 operations: 4.55 and 77.6, occupancy 74.9% to 75.1% | `make churn`, top_churn_long; `make regress`, top_churn |
+| First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 90.30% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 91.23% (78.85%), two-way IPv6 class on three banks 87.53% (74.33%), one IPv4 table in VRFs 0 to 63 88.50% (77.49%); every FULL printed with its prefix and the occupancy | `make fill`, top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact |
 | Maintenance cycles for one copy of an insert, walk included | at most 19 (specification) | 19 for copy 0 of a two-copy route walking 8 deep, 288 cycles under one slot in 16 | `make regress`, engines_full |
 | Single-bit flip corrected in place | within 4,096 cycles, under a flood counted from the reporting read as the specification does (the known issues give the case of a dropped report) | worst 360 cycles; 2,162 with every repair queue full at saturating load; 2,539 under a flood with commands and saturating searches, 3,122 with the scrubber at rate 64, both floods flipping a repaired bit again once its stuck window has passed (327 and 629 times); the same bit of a hot slot flipped twice 4,099 cycles apart repaired 27 and 33 cycles after its first read, with no STUCK entry | `make regress`, top_ecc, ecc (unit), top_flood, top_flood_scrub, top_ecc_window |
 | Double-bit error in a bank slot or a default entry | enters the fault queue with bank, set and way | one FAULT_HEAD entry of the uncorrectable kind with the bank, set and way of the slot, for a slot of a hot route with commands running and for an IPv6 default entry (bank NUM_BANKS + 1, the VRF as set). Repair leaves the slot as it is, and WRITE_SLOT or a new default rewrites it | `make regress`, top_ecc |
