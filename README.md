@@ -140,7 +140,7 @@ the units (release 1.0 with the stuck window); see the known issues.
 | Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 92, DELETE 60, MODIFY 44 cycles with and without the stuck bit in both cases (341 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 55,092 windows; on seeds 2 and 3 the same with and without the stuck bit (worst INSERT 172 on both) | `make regress`, top_stuck, top_stuck_seed2, top_stuck_seed3 |
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
-| Scrub pass at the reset rate of 256, full size, with 40,858 flips (6,451 of them a repaired bit flipped again after its stuck window) and 11,533 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,065 to 1,047,084 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,472 cycles after its reporting read; fault queue empty at the end. Seeds 2 and 3 pass too (pass end 1,046,836 to 1,046,871 and 1,047,309 to 1,047,328, worst repair 2,453 and 2,466) | `make flood`, top_flood_scrub_long and its seeds 2 and 3 |
+| Scrub pass at the reset rate of 256, full size, with 40,946 flips (6,349 of them a repaired bit flipped again after its stuck window) and 11,644 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,373 to 1,047,395 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,440 cycles after its reporting read; fault queue empty at the end. Seeds 2 and 3 pass too (pass end 1,047,345 to 1,047,364 and 1,047,037 to 1,047,059, worst repair 2,542 and 2,415) | `make flood`, top_flood_scrub_long and its seeds 2 and 3 |
 | Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes: /0 defaults of both families inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window; FLUSH_VRF under searches; READ_SLOT against the backdoor and of every overflow entry against the model; CLASS_OCC of every class against a backdoor count of valid slots, also after DELETE and MODIFY of a route whose copies WRITE_SLOT stored beside its entry | `make regress`, top_corner, top_mgmt, top_copies; `make test`, top_corner_reduced, top_mgmt_reduced, top_copies_reduced |
 | Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.7% of lines (3,085 of 3,094) and 99.4% of branches (1,110 of 1,117) over the 81 runs of `make test` at both configurations, 226 of 226 cover points hit, on this RTL's tests built for coverage | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. The 35 rows of CI ran on this RTL (34 caught, m55 proved equivalent) and the others on earlier RTL, as the verification plan gives in section Mutants | `make mutants` in CI, `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
