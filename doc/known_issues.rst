@@ -82,13 +82,6 @@ Features not yet built
 Sign-off
 --------
 
-- The pnr-size netlist is not proved equal to the RTL in full (``make
-  gate-equiv``), which the requirements do not ask for. 21,447 of the miter's
-  21,797 outputs were proved on an older netlist, and the 350 left,
-  SECDED-corrected data and error flags of wtn_cmp stage 6, ran out their time limits with no difference found. It was run step
-  by step, not as one run of the target, and not on the present netlist. The
-  present netlist passes top_smoke and the reset check (``make gatesim``),
-  which are simulations, not a proof.
 - The glue of ``wtn_top`` (the issue mux, the result credit, the class
   occupancy counters and the response fields) is not laid out, because
   ``make pnr`` lays out the thirteen units alone. Its setup is timed only by
@@ -144,9 +137,10 @@ Departures from the requirements
   delete cleared, and searches then hit it without the error flag. The flush
   reports such a slot, but the testbench does not compare results read
   through it.
-- The last ``.ci/run`` took 36.4 minutes of wall time, past the half hour
-  that CI aims at. It was held to two cores beside two layouts and the
-  full-size synthesis (verification plan, Continuous integration).
+- The last ``.ci/run`` took 32.2 minutes of wall time, a little past the
+  half hour that CI aims at. It was held to two cores beside a run of
+  ``make regress`` and one of ``make gate-equiv`` (verification plan,
+  Continuous integration).
 
 Proof limits
 ------------

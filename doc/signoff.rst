@@ -371,8 +371,10 @@ gate_reset on the pnr-size netlist   passes, every control output known 4 cycles
                                      after reset from unknown state,
                                      ``s_search_ready`` rises 516 cycles after
                                      reset (init sweep of 512 sets)
-pnr-size netlist against the RTL     not run on the present netlist (see the      ``make gate-equiv``
-                                     known issues)
+pnr-size netlist against the RTL     equivalent, 28,228 flop pairs and 30,255     ``make gate-equiv``
+                                     miter outputs in 152 slices, every slice
+                                     proved, the longest in 840 s, 31 minutes
+                                     with GATE_TIMEOUT=1800 (a slice's limit)
 ==================================== ============================================ ====================
 
 The worst paths of ``make synth`` at full size are below. The first two

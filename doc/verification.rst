@@ -691,8 +691,8 @@ built the tests (``MUTANT_COVERAGE=1``), and the runner lets one build of each
 test finish before the other rows of that test start. A copy then compiles
 again only the few C++ files that its row changes and takes the rest from the
 compiler cache of the test run. In the last ``.ci/run`` the 35 rows gave 34
-caught and 1 proved equivalent (m55), each row took 4 to 141 CPU seconds, and
-the run took 16.5 CPU minutes with the baselines. The rows on
+caught and 1 proved equivalent (m55), each row took 3 to 113 CPU seconds, and
+the run took 14.0 CPU minutes with the baselines. The rows on
 ``top_lookup_reduced``, ``top_ecc_reduced``, ``top_mgmt``, ``cmp_full`` and
 ``engines_full`` and the other engines rows run with ``make mutants
 MUTANT_IDS=all``.
@@ -850,8 +850,9 @@ files hold only continuous assignments, generate blocks and instances, on
 which Verilator places no line or branch point, so each is excluded whole.
 
 The figures below were taken by ``make test COVERAGE=1`` and ``make coverage
-COVERAGE_REUSE=1`` in the last ``.ci/run``, on seed 1 over the 81 runs of
-``make test`` at both configurations (the two runs of the ACL model's
+COVERAGE_REUSE=1`` in the last ``.ci/run``, on seed 1 over the 86 runs of
+``make test`` at both configurations (five of them the failing copy cases of
+the known issues, which end normally and leave their data, and the two runs of the ACL model's
 self-test reach no RTL). Every unit not in the table reached 100% of its lines
 and branches. The SECDED encoder, the skew and the ACL set function have no
 points left after the exclusions, and ``wtn_cmp_entry``, ``wtn_ovf_level``,
@@ -926,24 +927,25 @@ It stops with a failure before the first step when a command it needs is
 still missing after apt-get, or when the Verilator on the path is older than
 5.052. Above its closing tally it repeats any known issue that passed.
 
-The last ``.ci/run`` of this tree was held to two cores, beside two layouts
-and the full-size synthesis. It ended with 87 passed and 0 failed (the 81
-runs of ``make test`` and the six other steps) and took 36.4 minutes of wall
-time, past the half hour that CI aims at (see the known issues). Its steps
-took the CPU time below, as ``.ci/run`` prints it, and the 66.8 CPU minutes
-of the whole run are within our own limit of 100.
+The last ``.ci/run`` of this tree was held to two cores, beside a run of
+``make regress`` and one of ``make gate-equiv``. It ended with 87 passed and
+0 failed (the 81 passing runs of ``make test`` and the six other steps), with
+the five failing copy cases of the known issues counted apart, and took 32.2
+minutes of wall time, a little past the half hour that CI aims at (see the
+known issues). Its steps took the CPU time below, as ``.ci/run`` prints it,
+and the 59.0 CPU minutes of the whole run are within our own limit of 100.
 
 ========== ========================================
 Step       CPU minutes
 ========== ========================================
-lint       1.7
-elab       0.6
+lint       1.6
+elab       0.5
 budgets    0.4
-test       41.8 (81 runs)
+test       37.6 (86 runs)
 coverage   0.0
-mutants    16.5 (35 rows)
-formal     5.8 (10 proofs)
-whole run  66.8 (user and system time of the run)
+mutants    14.0 (35 rows)
+formal     4.8 (10 proofs)
+whole run  59.0 (user and system time of the run)
 ========== ========================================
 
 

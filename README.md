@@ -142,13 +142,13 @@ the units (release 1.0 with the stuck window); see the known issues.
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,946 flips (6,349 of them a repaired bit flipped again after its stuck window) and 11,644 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,373 to 1,047,395 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,440 cycles after its reporting read; fault queue empty at the end. Seeds 2 and 3 pass too (pass end 1,047,345 to 1,047,364 and 1,047,037 to 1,047,059, worst repair 2,542 and 2,415) | `make flood`, top_flood_scrub_long and its seeds 2 and 3 |
 | Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes: /0 defaults of both families inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window; FLUSH_VRF under searches; READ_SLOT against the backdoor and of every overflow entry against the model; CLASS_OCC of every class against a backdoor count of valid slots, also after DELETE and MODIFY of a route whose copies WRITE_SLOT stored beside its entry | `make regress`, top_corner, top_mgmt, top_copies; `make test`, top_corner_reduced, top_mgmt_reduced, top_copies_reduced |
-| Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.7% of lines (3,085 of 3,094) and 99.4% of branches (1,110 of 1,117) over the 81 runs of `make test` at both configurations, 226 of 226 cover points hit, on this RTL's tests built for coverage | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
+| Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.7% of lines (3,085 of 3,094) and 99.4% of branches (1,110 of 1,117) over the 86 runs of `make test` at both configurations (five of them the failing copy cases of the known issues), 226 of 226 cover points hit, on this RTL's tests built for coverage | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. The 35 rows of CI ran on this RTL (34 caught, m55 proved equivalent) and the others on earlier RTL, as the verification plan gives in section Mutants | `make mutants` in CI, `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
 | ACL results against the reference model, both sizes | every LPM and ACL result checked, latency constant | top_acl (500 rules in 48 tables, 400 ACL operations, mixed with routes, saturating searches) and its directed, checker, overflow, flip and reset cases pass at full and reduced size; both results at 12 cycles | `make regress`, top_acl, top_acl_directed, top_acl_checker, top_acl_ovf, top_acl_flip, top_acl_reset; `make test`, their reduced runs |
 | Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 proofs of CI pass. `make formal-long` also proves the delete engine's limit at four banks and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes), on the RTL of release 1.0. Depths and abstractions are in the verification plan, section Proofs | `make formal`, `make formal-long` |
-| CI time | aims at half an hour | 36.4 minutes and 66.8 CPU minutes, held to two cores beside two layouts and the full-size synthesis, 87 passed, 0 failed (every step in the verification plan, section Continuous integration) | the CI script `.ci/run` |
+| CI time | aims at half an hour | 32.2 minutes and 59.0 CPU minutes, held to two cores beside a run of `make regress` and one of `make gate-equiv`, 87 passed, 0 failed, with the five failing copy cases counted apart as known issues (every step in the verification plan, section Continuous integration) | the CI script `.ci/run` |
 | Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 657,188 cells and 885,014.7 um2 with 544 macros, worst setup slack +634.1 ps at WC before placement (`s_search_valid` to `s_search_ready`), no failing path (worst paths in the physical sign-off, section Results) | `make synth` |
-| Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (167,686 cells, 37,674.2 um2, 24 macros, worst setup slack +390.9 ps under the block's port budgets) passes top_smoke against the reference model (3,135 searches, 0 errors), and every control output is known 4 cycles after reset from unknown state | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset) |
+| Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (167,686 cells, 37,674.2 um2, 24 macros, worst setup slack +390.9 ps under the block's port budgets) passes top_smoke against the reference model (3,135 searches, 0 errors), and every control output is known 4 cycles after reset from unknown state. The netlist is proved sequentially equivalent to the RTL (28,228 flop pairs, 30,255 miter outputs, every slice proved) | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset), `make gate-equiv` |
 | Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all thirteen units routed under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks, each meeting every criterion. The worst setup slack is +164.3 ps (wtn_csr, WC) and the worst hold slack +4.9 ps (wtn_bank, BC). The budgets leave no allowance for skew between the units, and the glue of `wtn_top` is not laid out (see the known issues). Every unit's figures are in the sign-off notes, section Results | `make pnr-unit-<unit>` for each unit, `scripts/pnr_report.py` (what `make pnr` runs), `make budgets` |
 
 The known issues, from failing tests to departures from the requirements,
