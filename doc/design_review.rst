@@ -169,8 +169,8 @@ R30       Hold rst_n low for one clock edge after power-up, then  medium   the s
                                                                                                                          arb_reduced and
                                                                                                                          arb_full
 R31       INSERT a /26, then WRITE_SLOT a                         high     the picker hands the delete engine            top_copies_reduced,
-          second copy of its entry into a free                             the mask of every way whose exact             top_copies (full size
-          way of the same row. MODIFY left the                             flag is set, and                              not run on this RTL),
+          second copy of its entry into a free                             the mask of every way whose exact             top_copies,
+          way of the same row. MODIFY left the                             flag is set, and
           second copy's next hop as it was, and DELETE left it             the one row write clears or rewrites every    engines and
           valid, so a later search hit the deleted route.                  flagged entry                                 engines_full
 R32       make pnr timed every unit port with a maximum delay of  medium   boundary budgets: a driver's maximum output   make budgets, make pnr
