@@ -162,10 +162,8 @@ R30       Hold rst_n low for one clock edge after power-up, then  medium   the s
           poll STATUS until init_done. COUNTER CORRECTED and               with the report valid, and wtn_arb reports a  and top_reset_edge
           UNCORRECTABLE read 9 and 19, although no slot was                default-table error only for a table read in  (one-edge resets at
           read: the counts of wtn_cmp stage 7 had no reset and             stage 6; every other amount and event that    power-up and in
-          held stage-6 flags from before the edge, which wtn_csr           reaches a counter, IRQ_STATUS, the fault      mid-traffic, full size
-          added in the first cycle after it.                               queue or a repair queue has a reset valid     not run on this RTL,
-                                                                                                                         see the known issues),
-                                                                                                                         cmp_reduced, cmp_full,
+          held stage-6 flags from before the edge, which wtn_csr           reaches a counter, IRQ_STATUS, the fault      mid-traffic),
+          added in the first cycle after it.                               queue or a repair queue has a reset valid     cmp_reduced, cmp_full,
                                                                                                                          arb_reduced and
                                                                                                                          arb_full
 R31       INSERT a /26, then WRITE_SLOT a                         high     the picker hands the delete engine            top_copies_reduced,

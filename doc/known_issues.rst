@@ -18,13 +18,6 @@ fails ``make test`` and ``make formal``.
 ===================================== ===================================================
 Test                                  Reason
 ===================================== ===================================================
-top_acl_path                          Full size, ``make regress`` only. Its last run
-                                      failed with its class writes refused (SLVERR),
-                                      because ``+top_acl_path`` also started top_acl in
-                                      the same simulation. top_acl now ignores that
-                                      plusarg, and top_acl_path_reduced passes in
-                                      ``make test``. The full-size run has not been made
-                                      since.
 top_copies_exists_lost_reduced        An INSERT of a two-copy route whose copy 0
                                       WRITE_SLOT has emptied completes EXISTS, but 90
                                       searches in a row of the copy left miss while it
@@ -74,9 +67,7 @@ Features not yet built
   - VERSION still reads 1.0 (0x00010000), where the specification gives
     0x00010001 for version 1.1. PARAM2 and the ACL registers are mapped.
 
-  ``make churn``, ``make fill`` and ``make flood`` have not been run since
-  the ACL search path joined the units. Of the
-  proofs, cmd_order and engine_bound_del cover ACL commands, and no proof
+  Of the proofs, cmd_order and engine_bound_del cover ACL commands, and no proof
   covers ACL priority arbitration, ACL insert bounds or ACL occupancy.
 
 Sign-off
@@ -97,14 +88,6 @@ Sign-off
   units at a boundary comes off hold or setup there. Only the assembled
   block, timed with its real clock tree, can show that the units meet
   together. That has not been done.
-- The full-size runs of top_copies, top_reset_edge (and its power-up seeds)
-  and top_checkers_flush and top_checkers_reflush, which only
-  ``make regress`` runs, have not been run on this RTL, because the
-  full-size top_tests build did not finish within BUILD_TIMEOUT (2,400 s) on
-  the loaded machine. Their reduced runs pass in ``make test``. Before the
-  mends, top_copies failed at full size as it should, and the top_checkers
-  cases failed at full size with the old checkers and passed with the new
-  ones in a harness that held only them.
 
 Departures from the requirements
 --------------------------------

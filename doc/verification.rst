@@ -906,8 +906,8 @@ top_lookup, top_churn, top_corner, top_ecc, top_flood, top_flood_defaults,
 top_flood_scrub, top_hard_churn and top_stuck. Each adds
 ``+verilator+seed+N`` after the test's own arguments, and Verilator takes the
 last seed it is given, so the runs share the builds of seed 1. A failure seen
-on one of these seeds is repeated with ``TESTS_ONLY=<test>_seedN``. None of
-these 18 runs has been made on this RTL.
+on one of these seeds is repeated with ``TESTS_ONLY=<test>_seedN``. All 18
+runs pass on this RTL.
 
 The make targets of this plan expect these tools on the path: Verilator 5.052
 or later with verilator_coverage, slang, Icarus Verilog 13, Yosys with read_slang,
