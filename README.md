@@ -114,30 +114,27 @@ sign-off. Both are in `doc/`. The design is in `rtl/`, its tests and proofs in
 
 ## Measured results
 
-Every figure was measured on seed 1 by the make target and test in the last
-column. The layouts, `make synth`, `make synth-pnr`, `make gatesim`, the
-proofs of `make formal`, coverage and the CI time are of this RTL, and every
-test of `make test` passes on it. The other figures were read on the RTL
-before its last two mends (the reset of the compare's error counts and the
-rewrite of every matching entry of a row), and those of `make churn`,
-`make fill` and `make flood` on the RTL before the ACL search path joined
-the units (release 1.0 with the stuck window); see the known issues.
+Every figure was measured on this RTL and on seed 1 by the make target and
+test in the last column, unless its row names another seed or earlier RTL (as
+the proof and mutant rows do). The figures of `make regress` come from one run
+of it, in which all 163 tests pass (top_acl_path among them) and none fail.
+`make churn`, `make fill` and `make flood` were run on this RTL as well.
 
 | Figure | Requirement | Measured | Target, test |
 | --- | --- | --- | --- |
 | Search latency | one constant, at most 16 cycles | 12 cycles on every result | `make regress`, every top-level test |
-| Searches accepted under saturating load while updates run | at least 15 in every 16 cycles | at least 15 in all 24,842 windows (lookup), 155,398 windows (churn) | `make regress`, top_lookup, top_churn |
+| Searches accepted under saturating load while updates run | at least 15 in every 16 cycles | at least 15 in all 22,089 windows (lookup), 153,734 windows (churn) | `make regress`, top_lookup, top_churn |
 | Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz). 320 MHz is met in both synthesis runs below and in the layouts of all thirteen units under the boundary budgets. The assembled block has not been timed with its clock tree, so skew between the units is not covered (see the known issues) | `make regress`, top_lookup, top_churn; `make pnr-unit-<unit>`; `make synth`, `make synth-pnr` |
-| Results against the reference model | every result | 56,991 of 56,991 with 2,404 routes of the clustered length mix | `make regress`, top_lookup |
-| Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.63 maintenance cycles and 79.1 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,582,166 16-cycle windows, 1 scrub pass, 1,626,882 results checked. 2,000 operations: 4.55 and 77.6, occupancy 74.9% to 75.1% | `make churn`, top_churn_long; `make regress`, top_churn |
+| Results against the reference model | every result | 59,538 of 59,538 with 2,404 routes of the clustered length mix | `make regress`, top_lookup |
+| Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.63 maintenance cycles and 79.1 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,582,166 16-cycle windows, 1 scrub pass, 1,626,882 results checked. 2,000 operations: 4.50 and 76.8, occupancy 74.9% to 75.1% | `make churn`, top_churn_long; `make regress`, top_churn |
 | First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 90.30% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 91.23% (78.85%), two-way IPv6 class on three banks 87.53% (74.33%), one IPv4 table in VRFs 0 to 63 88.50% (77.49%); every FULL printed with its prefix and the occupancy | `make fill`, top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact |
 | Maintenance cycles for one copy of an insert, walk included | at most 19 (specification) | 19 for copy 0 of a two-copy route walking 8 deep, 288 cycles under one slot in 16 | `make regress`, engines_full |
-| Single-bit flip corrected in place | within 4,096 cycles, under a flood counted from the reporting read as the specification does (the known issues give the case of a dropped report) | worst 360 cycles; 2,162 with every repair queue full at saturating load; 2,539 under a flood with commands and saturating searches, 3,122 with the scrubber at rate 64, both floods flipping a repaired bit again once its stuck window has passed (327 and 629 times); the same bit of a hot slot flipped twice 4,099 cycles apart repaired 27 and 33 cycles after its first read, with no STUCK entry | `make regress`, top_ecc, ecc (unit), top_flood, top_flood_scrub, top_ecc_window |
+| Single-bit flip corrected in place | within 4,096 cycles, under a flood counted from the reporting read as the specification does (the known issues give the case of a dropped report) | worst 328 cycles; 2,162 with every repair queue full at saturating load; 2,539 under a flood with commands and saturating searches, 3,079 with the scrubber at rate 64, both floods flipping a repaired bit again once its stuck window has passed (332 and 626 times); the same bit of a hot slot flipped twice 4,099 cycles apart repaired 27 and 33 cycles after its first read, with no STUCK entry | `make regress`, top_ecc, ecc (unit), top_flood, top_flood_scrub, top_ecc_window |
 | Double-bit error in a bank slot or a default entry | enters the fault queue with bank, set and way | one FAULT_HEAD entry of the uncorrectable kind with the bank, set and way of the slot, for a slot of a hot route with commands running and for an IPv6 default entry (bank NUM_BANKS + 1, the VRF as set). Repair leaves the slot as it is, and WRITE_SLOT or a new default rewrites it | `make regress`, top_ecc |
-| Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 12,412 (two copies), DELETE 4,141 (one copy), MODIFY 4,139 (one copy), over 576 commands | `make regress`, top_flood |
-| FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,483 cycles over 119 rows idle, 134,478 over 99 rows loaded, every stuck way in the fault queue; reduced: 208 idle, 494 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
-| Commands with stuck bits in route rows and defaults (and, reduced, the scrubber) under saturating searches, closed by a FLUSH_VRF | every command within its stated bound, the flush within 4,728 (4,101 + n) + 48 cycles at full size | reduced, 3,000 operations: longest INSERT 1,500, DELETE 925, MODIFY 876 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 604 against 12,968. Full size, 100 operations: closing flush 146,112 of 20,226,432 cycles on seed 1, 145,836 and 146,640 on seeds 2 and 3; longest INSERT 252, DELETE 141, MODIFY 124 cycles; at least 15 searches in all 154,586 16-cycle windows; 145,810 results checked | `make test`, top_hard_churn_reduced; `make regress`, top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3 |
-| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 92, DELETE 60, MODIFY 44 cycles with and without the stuck bit in both cases (341 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 55,092 windows; on seeds 2 and 3 the same with and without the stuck bit (worst INSERT 172 on both) | `make regress`, top_stuck, top_stuck_seed2, top_stuck_seed3 |
+| Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 9,915 (four copies), DELETE 12,461 (four copies), MODIFY 4,139 (one copy), over 639 commands | `make regress`, top_flood |
+| FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,230 cycles over 96 rows idle, 134,190 over 91 rows loaded, every stuck way in the fault queue; reduced: 219 idle, 494 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
+| Commands with stuck bits in route rows and defaults (and, reduced, the scrubber) under saturating searches, closed by a FLUSH_VRF | every command within its stated bound, the flush within 4,728 (4,101 + n) + 48 cycles at full size | reduced, 3,000 operations: longest INSERT 684, DELETE 205, MODIFY 216 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 590 against 12,968. Full size, 100 operations: closing flush 146,338 of 20,268,984 cycles on seed 1, 146,350 and 146,142 on seeds 2 and 3; longest INSERT 188, DELETE 205, MODIFY 156 cycles; at least 15 searches in all 153,945 16-cycle windows; 145,182 results checked | `make test`, top_hard_churn_reduced; `make regress`, top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3 |
+| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 172, DELETE 140, MODIFY 139 cycles with and without the stuck bit in both cases (322 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 54,694 windows; on seed 2 the same with and without the stuck bit (worst INSERT 172), and on seed 3 the same except INSERT, worst 92 cycles without the stuck bit and 108 with it, within the one repair of 64 cycles that the test allows | `make regress`, top_stuck, top_stuck_seed2, top_stuck_seed3 |
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,946 flips (6,349 of them a repaired bit flipped again after its stuck window) and 11,644 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,373 to 1,047,395 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,440 cycles after its reporting read; fault queue empty at the end. Seeds 2 and 3 pass too (pass end 1,047,345 to 1,047,364 and 1,047,037 to 1,047,059, worst repair 2,542 and 2,415) | `make flood`, top_flood_scrub_long and its seeds 2 and 3 |
