@@ -117,7 +117,9 @@ sign-off. Both are in `doc/`. The design is in `rtl/`, its tests and proofs in
 Every figure was measured on this RTL and on seed 1 by the make target and
 test in the last column, unless its row names another seed or earlier RTL (as
 the proof and mutant rows do). The figures of `make regress` come from one run
-of it, in which all 163 tests pass (top_acl_path among them) and none fail.
+of it, in which all 163 tests passed (top_acl_path among them). It was made
+before the ten copy cases that fail on this RTL were added (see the known
+issues).
 `make churn`, `make fill` and `make flood` were run on this RTL as well.
 
 | Figure | Requirement | Measured | Target, test |
@@ -134,7 +136,7 @@ of it, in which all 163 tests pass (top_acl_path among them) and none fail.
 | Command time under that flood, from the last beat to the completion | INSERT 10,142n + 32, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 9,915 (four copies), DELETE 12,461 (four copies), MODIFY 4,139 (one copy), over 639 commands | `make regress`, top_flood |
 | FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,230 cycles over 96 rows idle, 134,190 over 91 rows loaded, every stuck way in the fault queue; reduced: 219 idle, 494 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
 | Commands with stuck bits in route rows and defaults (and, reduced, the scrubber) under saturating searches, closed by a FLUSH_VRF | every command within its stated bound, the flush within 4,728 (4,101 + n) + 48 cycles at full size | reduced, 3,000 operations: longest INSERT 684, DELETE 205, MODIFY 216 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 590 against 12,968. Full size, 100 operations: closing flush 146,338 of 20,268,984 cycles on seed 1, 146,350 and 146,142 on seeds 2 and 3; longest INSERT 188, DELETE 205, MODIFY 156 cycles; at least 15 searches in all 153,945 16-cycle windows; 145,182 results checked | `make test`, top_hard_churn_reduced; `make regress`, top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3 |
-| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures | worst INSERT 172, DELETE 140, MODIFY 139 cycles with and without the stuck bit in both cases (322 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 54,694 windows; on seed 2 the same with and without the stuck bit (worst INSERT 172), and on seed 3 the same except INSERT, worst 92 cycles without the stuck bit and 108 with it, within the one repair of 64 cycles that the test allows | `make regress`, top_stuck, top_stuck_seed2, top_stuck_seed3 |
+| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures plus the one repair that the slot costs, 64 cycles (specification, Stuck slots; test plan) | worst INSERT 172, DELETE 140, MODIFY 139 cycles with and without the stuck bit in both cases (322 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 54,694 windows; on seed 2 the same with and without the stuck bit (worst INSERT 172), and on seed 3 the same except INSERT, worst 92 cycles without the stuck bit and 108 with it, within the one repair of 64 cycles that the test allows | `make regress`, top_stuck, top_stuck_seed2, top_stuck_seed3 |
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
 | Scrub pass at the reset rate of 256, full size, with 40,946 flips (6,349 of them a repaired bit flipped again after its stuck window) and 11,644 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,373 to 1,047,395 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,440 cycles after its reporting read; fault queue empty at the end. Seeds 2 and 3 pass too (pass end 1,047,345 to 1,047,364 and 1,047,037 to 1,047,059, worst repair 2,542 and 2,415) | `make flood`, top_flood_scrub_long and its seeds 2 and 3 |
