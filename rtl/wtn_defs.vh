@@ -173,6 +173,7 @@ localparam [4:0] MOP_FLUSH     = 5'd9;
 localparam [4:0] MOP_PENDING   = 5'd10;
 localparam [4:0] MOP_OVF_FLUSH = 5'd11;
 localparam [4:0] MOP_READ_MOVE = 5'd12;
+localparam [4:0] MOP_OVF_UPDATE = 5'd13;
 localparam [4:0] MOP_NOP       = 5'd15;
 
 // Maintenance agents, highest priority first
@@ -441,8 +442,7 @@ localparam MR_WAY_EXACT    = SLOT_DATA_BITS + SLOT_CHECK_BITS + 2;
 localparam MR_ROWS_BITS    = NUM_BANKS * WAYS * MR_WAY_BITS;
 localparam MR_READ_LSB     = MR_ROWS_BITS;
 localparam MR_OVF_HIT_LSB  = MR_READ_LSB + NUM_BANKS;
-localparam MR_OVF_HIDX_LSB = MR_OVF_HIT_LSB + 1;
-localparam MR_OVF_FREE_LSB = MR_OVF_HIDX_LSB + OVF_IDX_BITS;
+localparam MR_OVF_FREE_LSB = MR_OVF_HIT_LSB + 1;
 localparam MR_OVF_FIDX_LSB = MR_OVF_FREE_LSB + 1;
 localparam MR_OVF_CNT_LSB  = MR_OVF_FIDX_LSB + OVF_IDX_BITS;
 localparam MR_OVE_VALID    = MR_OVF_CNT_LSB + OVF_CNT_BITS;

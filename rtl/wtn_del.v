@@ -1,8 +1,10 @@
 // Delete, modify, slot access and VRF flush engine (maintenance agent 3)
 //
 // Delete and modify read the candidate rows of every copy of the route with
-// READ_KEY and rewrite each row holding an exact match, every matching entry
-// of the row in its one write, then the overflow entry if copy 0 found one.
+// READ_KEY, in every bank of the route's family, and rewrite each row holding
+// an exact match, every matching entry of the row in its one write at the
+// width of its bank. Copy 0 ends with one OVF_UPDATE when the overflow store
+// holds the route, which reaches every overflow entry of it.
 // ACL_DELETE and ACL_MODIFY do the same with one ACL_KEY per bank holding the
 // rule, and one ACL_OVF_UPDATE when the ACL overflow store holds it. Slot reads
 // and writes go straight to one bank row or overflow entry. A flush raises the
@@ -176,9 +178,8 @@ module wtn_del #(
   reg [ACL_KEY_BITS-1:0] acl_key_reg;
   reg [PRIORITY_BITS-1:0] prio_reg;
   reg evalid_reg;
-  reg [1:0] kind_reg;
   reg [LEN_BITS-1:0] index_end_reg;
-  reg [NUM_BANKS-1:0] class_banks_reg;
+  reg [NUM_BANKS-1:0] scope_banks_reg;
   reg [COPY_LOG_BITS-1:0] copy_bits_reg;
   reg [NUM_BANKS-1:0] owned_reg;
   reg [NUM_BANKS*2-1:0] bank_kinds_reg;
@@ -188,7 +189,6 @@ module wtn_del #(
   // Captured response
   reg ovf_exact_reg;
   reg acl_ovf_exact_reg;
-  reg [OVF_IDX_BITS-1:0] ovf_exact_idx_reg;
   reg def_valid_reg;
   reg [1:0] def_err_reg;
   reg pick_valid_reg;
@@ -262,16 +262,18 @@ module wtn_del #(
     mq_op_reg
   };
 
-  // Class of the route
+  // Class of the route, for its copy addresses
   /* verilator lint_off UNUSEDSIGNAL */
-  // A route no class covers has an empty bank mask already
+  // A copy may sit in any bank of the family at that bank's own width, so
+  // only the copy count and the index end of the route's class are used. A
+  // route no class covers or that spills has one copy already.
   wire class_found;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] class_kind;
-  wire [LEN_BITS-1:0] class_index_end;
   wire [NUM_BANKS-1:0] class_banks;
-  wire [COPY_LOG_BITS-1:0] class_copy_bits;
   wire class_spill;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LEN_BITS-1:0] class_index_end;
+  wire [COPY_LOG_BITS-1:0] class_copy_bits;
 
   wtn_ins_class #(
       .NUM_BANKS     (NUM_BANKS),
@@ -334,8 +336,10 @@ module wtn_del #(
       .bank_mask    (acl_banks)
   );
 
-  // Owned banks and their entry widths, for the flush sweep
+  // Owned banks and their entry widths, for the flush sweep and for the
+  // copies of a route in the banks of its family
   reg [NUM_BANKS-1:0] owned;
+  reg [NUM_BANKS-1:0] family_banks;
   reg [NUM_BANKS*2-1:0] bank_kinds;
   reg [BO_BITS-1:0] owner_word;
   reg [CC_BITS-1:0] owner_class;
@@ -346,6 +350,7 @@ module wtn_del #(
       owner_word  = bank_owner[bank*BO_BITS+:BO_BITS];
       owner_class = class_cfg[owner_word[CLASS_BITS-1:0]*CC_BITS+:CC_BITS];
       owned[bank] = owner_word[BO_BITS-1] && !owner_word[BO_ACL_BIT] && owner_class[CC_VALID_BIT];
+      family_banks[bank] = owned[bank] && (owner_word[CLASS_BITS-1] == family_reg);
       if (owner_word[CLASS_BITS-1] == FAMILY_V4) begin
         bank_kinds[bank*2+:2] = KIND_V4;
       end else if (owner_class[CC_MAX_LSB+:LEN_BITS] <= V6_HALF_LEN) begin
@@ -442,6 +447,7 @@ module wtn_del #(
   // Rewrite of every flagged entry of the row. The exact flag sits on the
   // first way of an aligned entry, so each way looks up the flag of its own
   // entry and places its slot in a left-aligned payload to find the next hop.
+  wire [1:0] row_kind = bank_kinds_reg[pick_bank_reg*2+:2];
   reg [V6L_PAYLOAD_BITS-1:0] payload;
   integer entry_start;
   integer entry_offset;
@@ -463,7 +469,7 @@ module wtn_del #(
     rule_payload[RULE_TOP-ACLR_RESULT_OFF-:NH_BITS] = nh_reg;
 
     for (way = 0; way < WAYS; way = way + 1) begin
-      case (kind_reg)
+      case (row_kind)
         KIND_V6S: entry_start = way - (way % 2);
         KIND_V6L: entry_start = way - (way % 4);
         default:  entry_start = way;
@@ -475,7 +481,7 @@ module wtn_del #(
       payload = {V6L_PAYLOAD_BITS{1'b0}};
       payload[PAYLOAD_TOP-entry_offset*SLOT_PAYLOAD_BITS-:SLOT_PAYLOAD_BITS] =
           row_data_reg[way*SLOT_DATA_BITS+:SLOT_PAYLOAD_BITS];
-      case (kind_reg)
+      case (row_kind)
         KIND_V6S: payload[V6L_PAYLOAD_BITS-V6S_USED_BITS+:NH_BITS] = nh_reg;
         KIND_V6L: payload[V6L_PAYLOAD_BITS-V6L_USED_BITS+:NH_BITS] = nh_reg;
         default:  payload[V6L_PAYLOAD_BITS-V4_USED_BITS+:NH_BITS] = nh_reg;
@@ -550,11 +556,11 @@ module wtn_del #(
     plan_set = pick_set_reg;
     plan_nh = is_modify ? nh_reg : {NH_BITS{1'b0}};
     plan_evalid = is_modify;
-    plan_idx = ovf_exact_idx_reg;
+    plan_idx = {OVF_IDX_BITS{1'b0}};
     plan_step = STEP_FINISH;
     plan_status = status_reg;
     plan_mode = PICK_EXACT;
-    plan_scope = class_banks_reg & ~skip_reg;
+    plan_scope = scope_banks_reg & ~skip_reg;
     plan_copy = copy_reg;
     plan_sweep_set = sweep_set_reg;
     plan_skip = skip_reg;
@@ -614,7 +620,7 @@ module wtn_del #(
           OP_ACL_DEL, OP_ACL_MOD: begin
             plan_op = MOP_ACL_KEY;
             plan_last = 1'b0;
-            plan_mask = class_banks_reg;
+            plan_mask = scope_banks_reg;
             plan_status = ST_NOT_FOUND;
             plan_step = STEP_ACL_KEY;
           end
@@ -649,7 +655,7 @@ module wtn_del #(
           plan_found = 1'b1;
           plan_step = STEP_KEY_WROTE;
         end else if (ovf_hit_now) begin
-          plan_op = MOP_OVF_WRITE;
+          plan_op = MOP_OVF_UPDATE;
           plan_found = 1'b1;
           plan_ovf_done = 1'b1;
           plan_step = STEP_COPY_DONE;
@@ -664,7 +670,7 @@ module wtn_del #(
           plan_last = 1'b0;
           plan_step = STEP_KEY;
         end else if (ovf_hit_now) begin
-          plan_op = MOP_OVF_WRITE;
+          plan_op = MOP_OVF_UPDATE;
           plan_ovf_done = 1'b1;
           plan_step = STEP_COPY_DONE;
         end else begin
@@ -702,8 +708,8 @@ module wtn_del #(
         if (more_reg) begin
           plan_op = MOP_ACL_KEY;
           plan_last = 1'b0;
-          plan_mask = class_banks_reg & ~skip_reg;
-          plan_scope = class_banks_reg & ~skip_reg;
+          plan_mask = scope_banks_reg & ~skip_reg;
+          plan_scope = scope_banks_reg & ~skip_reg;
           plan_step = STEP_ACL_KEY;
         end else begin
           plan_op = MOP_ACL_OVF_UPDATE;
@@ -786,7 +792,7 @@ module wtn_del #(
         plan_skip = {NUM_BANKS{1'b0}};
         plan_op = MOP_READ_KEY;
         plan_last = 1'b0;
-        plan_scope = class_banks_reg;
+        plan_scope = scope_banks_reg;
         plan_step = STEP_KEY;
       end
     end
@@ -914,17 +920,16 @@ module wtn_del #(
     end
 
     if (decode) begin
-      kind_reg <= class_kind;
       index_end_reg <= class_index_end;
       copy_bits_reg <= class_copy_bits;
       owned_reg <= owned;
       bank_kinds_reg <= bank_kinds;
       if (is_acl) begin
-        class_banks_reg <= acl_banks;
+        scope_banks_reg <= acl_banks;
         pick_scope_reg  <= acl_banks;
       end else begin
-        class_banks_reg <= class_spill ? {NUM_BANKS{1'b0}} : class_banks;
-        pick_scope_reg  <= class_spill ? {NUM_BANKS{1'b0}} : class_banks;
+        scope_banks_reg <= family_banks;
+        pick_scope_reg  <= family_banks;
       end
     end
 
@@ -988,7 +993,6 @@ module wtn_del #(
       if (mq_op_reg == MOP_ACL_OVF_READ) begin
         del_rd_aoe <= mrsp_data[MR_AOE_VALID+:AOR_BITS];
       end
-      ovf_exact_idx_reg <= mrsp_data[MR_OVF_HIDX_LSB+:OVF_IDX_BITS];
       def_valid_reg <= mrsp_data[MR_DEF_VALID];
       def_err_reg <= mrsp_data[MR_DEF_ERR_LSB+:2];
       pick_valid_reg <= pick_valid;

@@ -1,11 +1,13 @@
 // Overflow store
 //
 // OVF_DEPTH entries in flops, compared in cycle 3 against the slot's key and
-// written at the end of cycle 3. Cycles 4 to 6 reduce the match vector to the
-// longest match (lowest entry on a tie) four entries at a time and find the
-// exact-match and first free entries. A slot's lengths and next hops are
-// taken from the entries in its cycle 4, which still hold its cycle-3 state
-// because the earliest later write lands at the end of that cycle.
+// written at the end of cycle 3. An update rewrites or empties every entry
+// that matches its key exactly, so a route held twice changes in one slot.
+// Cycles 4 to 6 reduce the match vector to the longest match (lowest entry on
+// a tie) four entries at a time and find the exact-match flag and the first
+// free entry. A slot's lengths and next hops are taken from the entries in its
+// cycle 4, which still hold its cycle-3 state because the earliest later write
+// lands at the end of that cycle.
 module wtn_ovf #(
     parameter NUM_BANKS      = 16,
     parameter SET_BITS       = 12,
@@ -36,7 +38,6 @@ module wtn_ovf #(
     s7_len,
     s7_nh,
     s7_exact_hit,
-    s7_exact_idx,
     s7_free_hit,
     s7_free_idx,
     s7_count,
@@ -74,7 +75,6 @@ module wtn_ovf #(
   output reg [LEN_BITS-1:0] s7_len;
   output reg [NH_BITS-1:0] s7_nh;
   output reg s7_exact_hit;
-  output reg [OVF_IDX_BITS-1:0] s7_exact_idx;
   output reg s7_free_hit;
   output reg [OVF_IDX_BITS-1:0] s7_free_idx;
   output reg [OVF_CNT_BITS-1:0] s7_count;
@@ -91,6 +91,7 @@ module wtn_ovf #(
   wire search_en = s3_valid && s3_search;
   wire key_en = maintenance && (s3_op == MOP_READ_KEY);
   wire write_en = maintenance && (s3_op == MOP_OVF_WRITE);
+  wire update_en = maintenance && (s3_op == MOP_OVF_UPDATE);
   wire clear_en = maintenance && (s3_op == MOP_OVF_CLEAR);
   wire flush_en = maintenance && (s3_op == MOP_OVF_FLUSH);
 
@@ -108,7 +109,8 @@ module wtn_ovf #(
   // Entries
   wire [OVF_DEPTH-1:0] entry_match;
   wire [OVF_DEPTH-1:0] entry_exact;
-  wire [OVF_DEPTH-1:0] entry_flush;
+  wire [OVF_DEPTH-1:0] entry_update;
+  wire [OVF_DEPTH-1:0] entry_remove;
   wire [OVF_DEPTH-1:0] entry_valid;
   wire [OVF_DEPTH-1:0] entry_family;
   wire [OVF_DEPTH*VRF_BITS-1:0] entry_vrf;
@@ -121,6 +123,11 @@ module wtn_ovf #(
     for (entry = 0; entry < OVF_DEPTH; entry = entry + 1) begin : g_entry
       localparam [OVF_IDX_BITS-1:0] INDEX = entry;
       wire vrf_match;
+
+      // Only valid entries match, so the count can drop by those removed
+      assign entry_update[entry] = update_en && s3_evalid && entry_exact[entry];
+      assign entry_remove[entry] = (update_en && !s3_evalid && entry_exact[entry]) ||
+          (flush_en && vrf_match);
 
       wtn_ovf_entry #(
           .NUM_BANKS     (NUM_BANKS),
@@ -139,7 +146,8 @@ module wtn_ovf #(
           .clk         (clk),
           .rst_n       (rst_n),
           .write       (write_en && (s3_idx == INDEX)),
-          .clear       (clear_en || (flush_en && vrf_match)),
+          .update      (entry_update[entry]),
+          .clear       (clear_en || entry_remove[entry]),
           .write_valid (s3_evalid),
           .write_family(s3_family),
           .write_vrf   (s3_vrf),
@@ -160,8 +168,6 @@ module wtn_ovf #(
           .entry_prefix(entry_prefix[entry*ADDR_BITS+:ADDR_BITS]),
           .entry_nh    (entry_nh[entry*NH_BITS+:NH_BITS])
       );
-
-      assign entry_flush[entry] = flush_en && vrf_match;
     end
   endgenerate
 
@@ -181,15 +187,15 @@ module wtn_ovf #(
   reg [OVF_DEPTH-1:0] s4_read_select_reg;
   reg [OVF_DEPTH-1:0] s4_match_reg;
   reg [OVF_DEPTH-1:0] s4_exact_reg;
-  reg [OVF_DEPTH-1:0] s4_flush_reg;
+  reg [OVF_DEPTH-1:0] s4_remove_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s4_valid_reg <= 1'b0;
-      s4_flush_reg <= {OVF_DEPTH{1'b0}};
+      s4_remove_reg <= {OVF_DEPTH{1'b0}};
     end else begin
       s4_valid_reg <= s3_valid;
-      s4_flush_reg <= entry_flush;
+      s4_remove_reg <= entry_remove;
     end
   end
 
@@ -201,10 +207,10 @@ module wtn_ovf #(
 
   // Live count
   //
-  // A flush lowers the count one cycle late by the number of entries it
+  // Updates and flushes lower the count one cycle late by the entries they
   // emptied, which is still before the next slot samples it in cycle 4.
   reg [OVF_CNT_BITS-1:0] count_reg;
-  wire [OVF_CNT_BITS-1:0] flushed;
+  wire [OVF_CNT_BITS-1:0] removed;
   wire old_valid = entry_valid[s3_idx];
   wire count_up = write_en && s3_evalid && !old_valid;
   wire count_down = write_en && !s3_evalid && old_valid;
@@ -224,16 +230,16 @@ module wtn_ovf #(
       .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
       .WIDTH         (OVF_DEPTH),
       .COUNT_BITS    (OVF_CNT_BITS)
-  ) u_flushed (
-      .bits (s4_flush_reg),
-      .count(flushed)
+  ) u_removed (
+      .bits (s4_remove_reg),
+      .count(removed)
   );
 
   always @(posedge clk) begin
     if (!rst_n || clear_en) count_reg <= {OVF_CNT_BITS{1'b0}};
-    else if (count_up) count_reg <= count_reg - flushed + ONE;
-    else if (count_down) count_reg <= count_reg - flushed - ONE;
-    else count_reg <= count_reg - flushed;
+    else if (count_up) count_reg <= count_reg - removed + ONE;
+    else if (count_down) count_reg <= count_reg - removed - ONE;
+    else count_reg <= count_reg - removed;
   end
 
   assign count = count_reg;
@@ -242,8 +248,7 @@ module wtn_ovf #(
   wire [LEVEL1-1:0] level1_hit;
   wire [LEVEL1*LEN_BITS-1:0] level1_len;
   wire [LEVEL1*NH_BITS-1:0] level1_nh;
-  wire exact_found;
-  wire [OVF_IDX_BITS-1:0] exact_index;
+  wire exact_found = |s4_exact_reg;
   wire free_found;
   wire [OVF_IDX_BITS-1:0] free_index;
 
@@ -270,27 +275,6 @@ module wtn_ovf #(
       .out_hit(level1_hit),
       .out_len(level1_len),
       .out_nh (level1_nh)
-  );
-
-  wtn_first_set #(
-      .NUM_BANKS     (NUM_BANKS),
-      .SET_BITS      (SET_BITS),
-      .WAYS          (WAYS),
-      .V4_BITS       (V4_BITS),
-      .V6_BITS       (V6_BITS),
-      .VRF_BITS      (VRF_BITS),
-      .NH_BITS       (NH_BITS),
-      .OVF_DEPTH     (OVF_DEPTH),
-      .REPAIR_DEPTH  (REPAIR_DEPTH),
-      .ACL_ID_BITS   (ACL_ID_BITS),
-      .RANGE_CHECKERS(RANGE_CHECKERS),
-      .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
-      .WIDTH         (OVF_DEPTH),
-      .INDEX_BITS    (OVF_IDX_BITS)
-  ) u_exact (
-      .bits (s4_exact_reg),
-      .found(exact_found),
-      .index(exact_index)
   );
 
   wtn_first_set #(
@@ -349,7 +333,6 @@ module wtn_ovf #(
   reg [LEVEL1*LEN_BITS-1:0] s5_len_reg;
   reg [LEVEL1*NH_BITS-1:0] s5_nh_reg;
   reg s5_exact_hit_reg;
-  reg [OVF_IDX_BITS-1:0] s5_exact_idx_reg;
   reg s5_free_hit_reg;
   reg [OVF_IDX_BITS-1:0] s5_free_idx_reg;
   reg [OVF_CNT_BITS-1:0] s5_count_reg;
@@ -370,7 +353,6 @@ module wtn_ovf #(
     s5_len_reg       <= level1_len;
     s5_nh_reg        <= level1_nh;
     s5_exact_hit_reg <= exact_found;
-    s5_exact_idx_reg <= exact_index;
     s5_free_hit_reg  <= free_found;
     s5_free_idx_reg  <= free_index;
     s5_count_reg     <= count_reg;
@@ -419,7 +401,6 @@ module wtn_ovf #(
   reg [LEVEL2*LEN_BITS-1:0] s6_len_reg;
   reg [LEVEL2*NH_BITS-1:0] s6_nh_reg;
   reg s6_exact_hit_reg;
-  reg [OVF_IDX_BITS-1:0] s6_exact_idx_reg;
   reg s6_free_hit_reg;
   reg [OVF_IDX_BITS-1:0] s6_free_idx_reg;
   reg [OVF_CNT_BITS-1:0] s6_count_reg;
@@ -440,7 +421,6 @@ module wtn_ovf #(
     s6_len_reg       <= level2_len;
     s6_nh_reg        <= level2_nh;
     s6_exact_hit_reg <= s5_exact_hit_reg;
-    s6_exact_idx_reg <= s5_exact_idx_reg;
     s6_free_hit_reg  <= s5_free_hit_reg;
     s6_free_idx_reg  <= s5_free_idx_reg;
     s6_count_reg     <= s5_count_reg;
@@ -496,7 +476,6 @@ module wtn_ovf #(
   always @(posedge clk) begin
     s7_len       <= final_len;
     s7_nh        <= final_nh;
-    s7_exact_idx <= s6_exact_idx_reg;
     s7_free_hit  <= s6_free_hit_reg;
     s7_free_idx  <= s6_free_idx_reg;
     s7_count     <= s6_count_reg;

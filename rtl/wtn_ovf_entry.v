@@ -19,6 +19,7 @@ module wtn_ovf_entry #(
     clk,
     rst_n,
     write,
+    update,
     clear,
     write_valid,
     write_family,
@@ -48,6 +49,7 @@ module wtn_ovf_entry #(
   input clk;
   input rst_n;
   input write;
+  input update;
   input clear;
   input write_valid;
   input write_family;
@@ -88,8 +90,11 @@ module wtn_ovf_entry #(
       vrf_reg    <= write_vrf;
       len_reg    <= write_len;
       prefix_reg <= write_prefix;
-      nh_reg     <= write_nh;
     end
+  end
+
+  always @(posedge clk) begin
+    if (write || update) nh_reg <= write_nh;
   end
 
   // Address bit i counts when i < len. We compare the length's high and low

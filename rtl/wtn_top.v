@@ -566,7 +566,6 @@ module wtn_top #(
   wire [LEN_BITS-1:0] s7_ovf_len;
   wire [NH_BITS-1:0] s7_ovf_nh;
   wire s7_ovf_exact_hit;
-  wire [OVF_IDX_BITS-1:0] s7_ovf_exact_idx;
   wire s7_ovf_free_hit;
   wire [OVF_IDX_BITS-1:0] s7_ovf_free_idx;
   wire [OVF_CNT_BITS-1:0] s7_ovf_count;
@@ -607,7 +606,6 @@ module wtn_top #(
       .s7_len      (s7_ovf_len),
       .s7_nh       (s7_ovf_nh),
       .s7_exact_hit(s7_ovf_exact_hit),
-      .s7_exact_idx(s7_ovf_exact_idx),
       .s7_free_hit (s7_ovf_free_hit),
       .s7_free_idx (s7_ovf_free_idx),
       .s7_count    (s7_ovf_count),
@@ -793,7 +791,6 @@ module wtn_top #(
   assign mrsp_data[0+:MR_ROWS_BITS] = s7_mrsp_rows;
   assign mrsp_data[MR_READ_LSB+:NUM_BANKS] = s7_mrsp_read;
   assign mrsp_data[MR_OVF_HIT_LSB] = s7_ovf_exact_hit;
-  assign mrsp_data[MR_OVF_HIDX_LSB+:OVF_IDX_BITS] = s7_ovf_exact_idx;
   assign mrsp_data[MR_OVF_FREE_LSB] = s7_ovf_free_hit;
   assign mrsp_data[MR_OVF_FIDX_LSB+:OVF_IDX_BITS] = s7_ovf_free_idx;
   assign mrsp_data[MR_OVF_CNT_LSB+:OVF_CNT_BITS] = s7_ovf_count;

@@ -353,3 +353,18 @@ bind wtn_acl_ovf wtn_acl_ovf_chk #(
     .ACL_OVF_DEPTH (ACL_OVF_DEPTH),
     .ENTRY_BITS    (ENTRY_BITS)
 ) u_acl_ovf_chk (.*);
+
+bind wtn_ovf wtn_ovf_chk #(
+    .NUM_BANKS     (NUM_BANKS),
+    .SET_BITS      (SET_BITS),
+    .WAYS          (WAYS),
+    .V4_BITS       (V4_BITS),
+    .V6_BITS       (V6_BITS),
+    .VRF_BITS      (VRF_BITS),
+    .NH_BITS       (NH_BITS),
+    .OVF_DEPTH     (OVF_DEPTH),
+    .REPAIR_DEPTH  (REPAIR_DEPTH),
+    .ACL_ID_BITS   (ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
+) u_ovf_chk (.*);

@@ -331,7 +331,6 @@ module arb_longest_harness #(
       .s7_len      (s7_ovf_len),
       .s7_nh       (s7_ovf_nh),
       .s7_exact_hit(),
-      .s7_exact_idx(),
       .s7_free_hit (),
       .s7_free_idx (),
       .s7_count    (),
