@@ -671,7 +671,6 @@ module tb_engines;
             fill_row(rsp, b, set_of(b, c, vrf, addr), c, 1, vrf, len, addr);
         end
         rsp[MR_OVF_HIT_LSB] = (exact_index >= 0);
-        rsp[MR_OVF_HIDX_LSB+:OVF_IDX_BITS] = (exact_index >= 0) ? exact_index : 0;
         rsp[MR_OVF_FREE_LSB] = (free_index >= 0);
         rsp[MR_OVF_FIDX_LSB+:OVF_IDX_BITS] = (free_index >= 0) ? free_index : 0;
       end
@@ -811,6 +810,17 @@ module tb_engines;
 
       MOP_OVF_FLUSH: begin
         for (int i = 0; i < OVF_DEPTH; i++) if (ovf_vrf[i] == vrf) ovf_valid[i] = 1'b0;
+      end
+
+      MOP_OVF_UPDATE: begin
+        if (agent != AGENT_DEL) fail("OVF_UPDATE from another engine than delete");
+        for (int i = 0; i < OVF_DEPTH; i++) begin
+          if (ovf_valid[i] && ovf_family[i] == family[0] && ovf_vrf[i] == vrf &&
+              ovf_len[i] == len && mask_to(ovf_addr[i], len) == mask_to(addr, len)) begin
+            if (evalid) ovf_nh[i] = nh;
+            else ovf_valid[i] = 1'b0;
+          end
+        end
       end
 
       MOP_DEF_WRITE: begin
@@ -1682,6 +1692,80 @@ module tb_engines;
     clear_routes();
   endtask
 
+  // A route of class c with a second entry placed through the backdoor, as
+  // WRITE_SLOT would, in the row its address gives in a bank of class other
+  // of the same family, at that bank's entry width. MODIFY must rewrite both
+  // entries and DELETE must empty both.
+  task automatic other_class_copy(input int c, input int other, input int len,
+                                  input logic [ADDR_BITS-1:0] raw_addr);
+    int family = family_of_class(c);
+    logic [VRF_BITS-1:0] vrf = 2;
+    logic [ADDR_BITS-1:0] addr = mask_to(raw_addr, len);
+    key_t key = make_key(family, vrf, len, addr);
+    int bank = -1;
+    int set = 0;
+    int way = -1;
+    int copy_bank = -1;
+    int copy_set;
+    int copy_way;
+    int status;
+    int slots;
+
+    if (class_for(family, len) != c || copies_for(family, len) != 1)
+      fail("other_class_copy: route must be a single copy of its class");
+    if (family_of_class(other) != family) fail("other_class_copy: classes of two families");
+    expect_route(OP_INSERT, family, vrf, len, addr, 5, ST_OK);
+    for (int b = 0; b < NUM_BANKS && bank < 0; b++) begin
+      int row_set;
+      if (!(own_en[b] && own_class[b] == c)) continue;
+      row_set = set_of(b, c, vrf, addr);
+      for (int w = 0; w < WAYS; w += entry_ways(kind_of(c))) begin
+        if (exact_at(b, c, row_set, w, vrf, len, addr)) begin
+          bank = b;
+          set  = row_set;
+          way  = w;
+        end
+      end
+    end
+    for (int b = 0; b < NUM_BANKS && copy_bank < 0; b++)
+      if (own_en[b] && own_class[b] == other) copy_bank = b;
+    if (bank < 0 || copy_bank < 0) begin
+      fail("other_class_copy: no entry placed, or no bank of the other class");
+      return;
+    end
+    copy_set = set_of(copy_bank, other, vrf, addr);
+    copy_way = free_position(copy_bank, copy_set, kind_of(other));
+    if (copy_way < 0) begin
+      fail("other_class_copy: no room for the copy");
+      return;
+    end
+    put_entry(copy_bank, copy_way, other, vrf, len, addr, 5, ERR_NONE);
+    if (!exact_at(copy_bank, other, copy_set, copy_way, vrf, len, addr))
+      fail("other_class_copy: copy not stored");
+
+    // The table check counts copies per class, so the commands go straight
+    // to the engine while the extra entry is held
+    issue_command(OP_MODIFY, family, vrf, len, addr, 6, 0, 0, 0, 0, '0, status, slots);
+    if (status != ST_OK) fail($sformatf("MODIFY gave %s", status_name(status)));
+    if (nh_at(bank, set, way, c) != 6 || nh_at(copy_bank, copy_set, copy_way, other) != 6)
+      fail($sformatf("MODIFY left next hops %0d (class %0d) and %0d (class %0d)",
+                     nh_at(bank, set, way, c), c, nh_at(copy_bank, copy_set, copy_way, other),
+                     other));
+    if (!exact_at(copy_bank, other, copy_set, copy_way, vrf, len, addr))
+      fail("MODIFY broke the copy of the other class");
+    issue_command(OP_DELETE, family, vrf, len, addr, 0, 0, 0, 0, 0, '0, status, slots);
+    if (status != ST_OK) fail($sformatf("DELETE gave %s", status_name(status)));
+    for (int o = 0; o < entry_ways(kind_of(c)); o++)
+      if (mem_data[slot_index(bank, set, way + o)][SLOT_VALID_BIT])
+        fail("DELETE left the entry of the route's own class");
+    for (int o = 0; o < entry_ways(kind_of(other)); o++)
+      if (mem_data[slot_index(copy_bank, copy_set, copy_way + o)][SLOT_VALID_BIT])
+        fail($sformatf("DELETE left the copy in bank %0d of class %0d", copy_bank, other));
+    ref_nh.delete(key);
+    check_table();
+    expect_route(OP_DELETE, family, vrf, len, addr, 0, ST_NOT_FOUND);
+  endtask
+
   always @(posedge clk) begin
     if (del_fault_valid) begin
       for (int w = 0; w < WAYS; w++) begin
@@ -2288,6 +2372,20 @@ module tb_engines;
     walk_dead_end(0, 8, 1, 4);
     clear_routes();
     half_poisoned_pairs();
+
+    // Copies in a bank of another class of the family
+    clear_routes();
+    set_classes_off();
+    set_class(0, 1, 6, 5, 0, 0);
+    set_class(1, 7, 8, 8, 1, 1);
+    other_class_copy(1, 0, 7, addr_top(0, 'hC2, 8));
+    other_class_copy(0, 1, 6, addr_top(0, 'h94, 8));
+    clear_routes();
+    set_classes_off();
+    set_class(4, 1, 3, 3, 0, 0);
+    set_class(5, 4, 4, 4, 1, 1);
+    other_class_copy(5, 4, 4, addr_top(1, 'hB, 4));
+    clear_routes();
 `else
     set_class(0, 1, 24, 24, 0, 3);
     set_class(1, 25, 32, 25, 4, 5);
@@ -2364,6 +2462,17 @@ module tb_engines;
     walk_dead_end(0, 28, 0, WALK_DEPTH);
     walk_dead_end(0, 28, 1, WALK_DEPTH);
     walk_late_failure(0, 22, 28);
+    clear_routes();
+
+    // Copies in a bank of another class of the family, IPv6 ones at the
+    // other entry width
+    set_classes_off();
+    set_class(0, 1, 24, 24, 0, 3);
+    set_class(1, 25, 32, 25, 4, 5);
+    set_class(4, 1, 64, 48, 6, 9);
+    set_class(5, 65, 128, 80, 10, 13);
+    other_class_copy(1, 0, 26, addr_top(0, 'hC2A00040, 32));
+    other_class_copy(4, 5, 56, addr_top(1, 'h2001_0DB8_4567_89, 56));
     clear_routes();
 `endif
 

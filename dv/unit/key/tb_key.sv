@@ -123,8 +123,9 @@ module tb_key #(
   int sanity_checks = 0;
 
   localparam logic [MOP_BITS-1:0] GIVEN_OPS[3] = '{MOP_READ_SETS, MOP_WRITE_ROW, MOP_INIT_ROW};
-  localparam logic [MOP_BITS-1:0] QUIET_OPS[11] = '{
+  localparam logic [MOP_BITS-1:0] QUIET_OPS[12] = '{
       MOP_OVF_WRITE,
+      MOP_OVF_UPDATE,
       MOP_OVF_READ,
       MOP_OVF_CLEAR,
       MOP_DEF_WRITE,

@@ -37,7 +37,6 @@ module tb_wtn_ovf #(
   wire [LEN_BITS-1:0] s7_len;
   wire [NH_BITS-1:0] s7_nh;
   wire s7_exact_hit;
-  wire [OVF_IDX_BITS-1:0] s7_exact_idx;
   wire s7_free_hit;
   wire [OVF_IDX_BITS-1:0] s7_free_idx;
   wire [OVF_CNT_BITS-1:0] s7_count;
@@ -79,7 +78,6 @@ module tb_wtn_ovf #(
       .s7_len      (s7_len),
       .s7_nh       (s7_nh),
       .s7_exact_hit(s7_exact_hit),
-      .s7_exact_idx(s7_exact_idx),
       .s7_free_hit (s7_free_hit),
       .s7_free_idx (s7_free_idx),
       .s7_count    (s7_count),
@@ -109,7 +107,6 @@ module tb_wtn_ovf #(
     int len;
     logic [NH_BITS-1:0] nh;
     logic exact_hit;
-    int exact_idx;
     logic free_hit;
     int free_idx;
     int count;
@@ -129,6 +126,8 @@ module tb_wtn_ovf #(
   int exacts = 0;
   int full_seen = 0;
   int flushes = 0;
+  int updates = 0;
+  int double_updates = 0;
 
   function automatic logic [ADDR_BITS-1:0] prefix_mask(int len);
     logic [ADDR_BITS-1:0] mask = '0;
@@ -169,8 +168,6 @@ module tb_wtn_ovf #(
     end else if (exp.op == MOP_READ_KEY) begin
       if (s7_exact_hit !== exp.exact_hit)
         fail("exact hit", int'(s7_exact_hit), int'(exp.exact_hit));
-      else if (exp.exact_hit && int'(s7_exact_idx) != exp.exact_idx)
-        fail("exact idx", int'(s7_exact_idx), exp.exact_idx);
       if (s7_free_hit !== exp.free_hit) fail("free hit", int'(s7_free_hit), int'(exp.free_hit));
       else if (exp.free_hit && int'(s7_free_idx) != exp.free_idx)
         fail("free idx", int'(s7_free_idx), exp.free_idx);
@@ -191,13 +188,13 @@ module tb_wtn_ovf #(
   // One slot: drive it, predict from the state it sees, then apply its write
   task automatic random_slot(output expect_t exp, input bit filling);
     int pick = $urandom % 100;
-    int tie_count = 0;
     int key = $urandom % OVF_DEPTH;
     exp.valid  = ($urandom % 10) != 0;
     exp.search = pick < 55;
     if (pick < 55) exp.op = 4'($urandom);
     else if (pick < 70) exp.op = MOP_READ_KEY;
-    else if (pick < 88) exp.op = MOP_OVF_WRITE;
+    else if (pick < 82) exp.op = MOP_OVF_WRITE;
+    else if (pick < 88) exp.op = MOP_OVF_UPDATE;
     else if (pick < 94 || filling) exp.op = MOP_OVF_READ;
     else if (pick < 97) exp.op = MOP_OVF_FLUSH;
     else if (pick < 98) exp.op = (($urandom % 4) == 0) ? MOP_OVF_CLEAR : MOP_NOP;
@@ -222,12 +219,18 @@ module tb_wtn_ovf #(
     end
     if (exp.op == MOP_READ_KEY && ($urandom % 3) != 0)
       s3_addr = s3_addr & prefix_mask(int'(s3_len));
+    predict(exp);
+  endtask
 
+  // Expected result of the slot driven now, from the state it sees, then its
+  // write applied to the model
+  task automatic predict(inout expect_t exp);
+    int tie_count = 0;
+    int exact_count = 0;
     exp.hit = 1'b0;
     exp.len = 0;
     exp.nh = '0;
     exp.exact_hit = 1'b0;
-    exp.exact_idx = 0;
     exp.free_hit = 1'b0;
     exp.free_idx = 0;
     exp.count = model_count();
@@ -244,7 +247,7 @@ module tb_wtn_ovf #(
       end
       if (match && m_len[e] == int'(s3_len)) begin
         exp.exact_hit = 1'b1;
-        exp.exact_idx = e;
+        exact_count++;
       end
       if (!m_valid[e]) begin
         exp.free_hit = 1'b1;
@@ -279,6 +282,18 @@ module tb_wtn_ovf #(
           m_prefix[s3_idx] = s3_addr & prefix_mask(int'(s3_len));
           m_nh[s3_idx]     = s3_nh;
         end
+        MOP_OVF_UPDATE: begin
+          updates++;
+          double_updates += int'(exact_count > 1);
+          for (int e = 0; e < OVF_DEPTH; e++) begin
+            if (m_valid[e] && m_family[e] == s3_family && m_vrf[e] == s3_vrf &&
+                m_len[e] == int'(s3_len) &&
+                ((m_prefix[e] ^ s3_addr) & prefix_mask(m_len[e])) == '0) begin
+              if (s3_evalid) m_nh[e] = s3_nh;
+              else m_valid[e] = 1'b0;
+            end
+          end
+        end
         MOP_OVF_CLEAR: for (int e = 0; e < OVF_DEPTH; e++) m_valid[e] = 1'b0;
         MOP_OVF_FLUSH: begin
           flushes++;
@@ -289,9 +304,86 @@ module tb_wtn_ovf #(
     end
   endtask
 
+  // One slot of the directed cases, on the IPv4 family
+  task automatic directed_slot(input logic [MOP_BITS-1:0] op, input logic search,
+                               input logic [VRF_BITS-1:0] vrf, input int len,
+                               input logic [ADDR_BITS-1:0] addr, input logic [NH_BITS-1:0] nh,
+                               input logic evalid, input int index);
+    expect_t exp;
+    @(negedge clk);
+    if (pending.size() == LATENCY) check(pending.pop_front());
+    exp.valid = 1'b1;
+    exp.search = search;
+    exp.op = op;
+    s3_valid = 1'b1;
+    s3_search = search;
+    s3_op = op;
+    s3_family = FAMILY_V4;
+    s3_vrf = vrf;
+    s3_len = LEN_BITS'(len);
+    s3_addr = addr;
+    s3_nh = nh;
+    s3_evalid = evalid;
+    s3_idx = OVF_IDX_BITS'(index);
+    predict(exp);
+    pending.push_back(exp);
+  endtask
+
+  task automatic idle_slots(int slots);
+    expect_t exp;
+    exp.valid = 1'b0;
+    repeat (slots) begin
+      @(negedge clk);
+      if (pending.size() == LATENCY) check(pending.pop_front());
+      s3_valid = 1'b0;
+      pending.push_back(exp);
+    end
+  endtask
+
+  // A route held in two entries, beside a shorter route of the same prefix
+  // and the same route in another VRF. One update rewrites both copies, and
+  // one more empties both and lowers the count by two.
+  task automatic update_two_copies();
+    localparam int LEN = 3;
+    localparam int LAST = OVF_DEPTH - 1;
+    logic [ADDR_BITS-1:0] prefix = ADDR_BITS'(5) << (ADDR_BITS - LEN);
+    logic [ADDR_BITS-1:0] probe = prefix | ADDR_BITS'(1);
+    logic [NH_BITS-1:0] nh_new = NH_BITS'(9);
+
+    directed_slot(MOP_OVF_CLEAR, 1'b0, 1, LEN, prefix, 0, 1'b0, 0);
+    directed_slot(MOP_OVF_WRITE, 1'b0, 1, LEN, prefix, NH_BITS'(1), 1'b1, 1);
+    directed_slot(MOP_OVF_WRITE, 1'b0, 1, LEN, prefix, NH_BITS'(2), 1'b1, LAST);
+    directed_slot(MOP_OVF_WRITE, 1'b0, 1, LEN - 1, prefix, NH_BITS'(3), 1'b1, 0);
+    directed_slot(MOP_OVF_WRITE, 1'b0, 2, LEN, prefix, NH_BITS'(4), 1'b1, 2);
+    directed_slot(MOP_READ_KEY, 1'b0, 1, LEN, prefix, 0, 1'b0, 0);
+
+    // Rewrite both copies
+    directed_slot(MOP_OVF_UPDATE, 1'b0, 1, LEN, prefix, nh_new, 1'b1, 0);
+    if (m_nh[1] != nh_new || m_nh[LAST] != nh_new || m_nh[0] != NH_BITS'(3) ||
+        m_nh[2] != NH_BITS'(4))
+      fail("model after the rewriting update", int'(m_nh[1]), int'(nh_new));
+    for (int e = 0; e < 4; e++) directed_slot(MOP_OVF_READ, 1'b0, 1, LEN, prefix, 0, 1'b0, e);
+    directed_slot(MOP_OVF_READ, 1'b0, 1, LEN, prefix, 0, 1'b0, LAST);
+    directed_slot(MOP_READ_KEY, 1'b0, 1, LEN, prefix, 0, 1'b0, 0);
+    directed_slot(MOP_NOP, 1'b1, 1, 0, probe, 0, 1'b0, 0);
+    idle_slots(2);
+    if (int'(count) != 4) fail("count after the rewriting update", int'(count), 4);
+
+    // Empty both copies
+    directed_slot(MOP_OVF_UPDATE, 1'b0, 1, LEN, prefix, 0, 1'b0, 0);
+    if (m_valid[1] || m_valid[LAST] || !m_valid[0] || !m_valid[2])
+      fail("model after the emptying update", int'(m_valid[1]), 0);
+    directed_slot(MOP_READ_KEY, 1'b0, 1, LEN, prefix, 0, 1'b0, 0);
+    directed_slot(MOP_NOP, 1'b1, 1, 0, probe, 0, 1'b0, 0);
+    directed_slot(MOP_OVF_READ, 1'b0, 1, LEN, prefix, 0, 1'b0, 1);
+    directed_slot(MOP_OVF_READ, 1'b0, 1, LEN, prefix, 0, 1'b0, LAST);
+    idle_slots(LATENCY + 1);
+    if (int'(count) != 2) fail("count after the emptying update", int'(count), 2);
+  endtask
+
   initial begin
     static int   cycle = 0;
-    static logic last_flush = 1'b0;
+    static logic last_removal = 1'b0;
     fork
       begin
         repeat (VECTORS * 2 + 1000) @(posedge clk);
@@ -316,8 +408,9 @@ module tb_wtn_ovf #(
       @(negedge clk);
       if (pending.size() == LATENCY) check(pending.pop_front());
 
-      // Live count, except just after a flush, which lands a cycle late
-      if (!last_flush && int'(count) != model_count())
+      // Live count, except just after a flush or an emptying update, which
+      // lands a cycle late
+      if (!last_removal && int'(count) != model_count())
         fail("live count", int'(count), model_count());
 
       // Reset in mid-traffic empties the store
@@ -344,16 +437,36 @@ module tb_wtn_ovf #(
         exp.valid = 1'b0;
         s3_valid  = 1'b0;
       end
-      last_flush = exp.valid && !exp.search && exp.op == MOP_OVF_FLUSH;
+      last_removal = exp.valid && !exp.search &&
+          (exp.op == MOP_OVF_FLUSH || (exp.op == MOP_OVF_UPDATE && !s3_evalid));
       pending.push_back(exp);
     end
 
-    $display("searches %0d, hits %0d, ties %0d, exact %0d, full %0d, flushes %0d, errors %0d",
-             searches, hits, ties, exacts, full_seen, flushes, errors);
-    if (errors == 0 && hits > 100 && exacts > 100 && ties > 10 && full_seen > 10)
+    update_two_copies();
+
+    $display("searches %0d, hits %0d, ties %0d, exact %0d, full %0d, flushes %0d, updates %0d",
+             searches, hits, ties, exacts, full_seen, flushes, updates);
+    $display("updates of two or more entries %0d, errors %0d", double_updates, errors);
+    if (errors == 0 && hits > 100 && exacts > 100 && ties > 10 && full_seen > 10 &&
+        updates > 100 && double_updates > 0)
       $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;
   end
 
 endmodule
+
+bind wtn_ovf wtn_ovf_chk #(
+    .NUM_BANKS     (NUM_BANKS),
+    .SET_BITS      (SET_BITS),
+    .WAYS          (WAYS),
+    .V4_BITS       (V4_BITS),
+    .V6_BITS       (V6_BITS),
+    .VRF_BITS      (VRF_BITS),
+    .NH_BITS       (NH_BITS),
+    .OVF_DEPTH     (OVF_DEPTH),
+    .REPAIR_DEPTH  (REPAIR_DEPTH),
+    .ACL_ID_BITS   (ACL_ID_BITS),
+    .RANGE_CHECKERS(RANGE_CHECKERS),
+    .ACL_OVF_DEPTH (ACL_OVF_DEPTH)
+) u_ovf_chk (.*);

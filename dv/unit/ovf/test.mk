@@ -1,7 +1,7 @@
 TESTS += ovf_full ovf_reduced
 
 ovf_full_TOP   := tb_wtn_ovf
-ovf_full_SRCS  := rtl/wtn_popcount.v rtl/wtn_first_set.v rtl/wtn_len_pick.v rtl/wtn_ovf_level.v rtl/wtn_ovf_entry.v rtl/wtn_ovf.v dv/unit/ovf/tb_wtn_ovf.sv
+ovf_full_SRCS  := rtl/wtn_popcount.v rtl/wtn_first_set.v rtl/wtn_len_pick.v rtl/wtn_ovf_level.v rtl/wtn_ovf_entry.v rtl/wtn_ovf.v dv/checkers/wtn_ovf_chk.sv dv/unit/ovf/tb_wtn_ovf.sv
 ovf_full_FLAGS :=
 ovf_full_ARGS  :=
 
