@@ -107,7 +107,7 @@ Cycle Unit          Work
 2     wtn_key       fold and per-bank skew, per-bank set and enables, registered at
                     the macros
 3     wtn_bank      RAM access (reads and writes happen at the end of cycle 3)
-3     wtn_ovf       compare against the stored entries, overflow writes
+3     wtn_ovf       compare against the stored entries, overflow writes and updates
 3     wtn_arb       default-table RAM access
 3     wtn_slot_pipe flush, pending and enable checks, flush and pending writes
 3     wtn_top       occupancy counters move
@@ -191,11 +191,19 @@ wtn_del      2 x NUM_BANKS + 1 (33; 5)         2 x NUM_BANKS + 1 (33; 5)
 ============ ================================= ===========================
 
 A wtn_del transaction is one copy of a route: READ_KEY, then a WRITE_ROW for
-the bank holding the copy, or a NOP, plus the overflow write at copy 0. The
-WRITE_ROW rewrites every entry of the row whose exact-match flag is set, so a
-copy that WRITE_SLOT has stored twice in one row costs nothing more. The
+the bank holding the copy, or a NOP, plus one OVF_UPDATE at copy 0 when the
+overflow store holds the route. The scope of the picks is every bank owned by
+an enabled class of the route's family, since READ_KEY already reads each of
+them at the set of its own class, and each WRITE_ROW rewrites its row at the
+entry width of its bank. The copy addresses are those of the route's own
+class. The WRITE_ROW rewrites every entry of the row whose exact-match flag is
+set, so a copy that WRITE_SLOT has stored twice in one row costs nothing more,
+and OVF_UPDATE does the same for every overflow entry of the route. The
 transaction is three slots unless WRITE_SLOT has stored the same copy in
 several banks, since each further bank takes another READ_KEY and WRITE_ROW.
+For example, a /26 of a /25-/32 class whose entry WRITE_SLOT has also stored
+in the row its address gives in a bank of the /1-/24 class is found by the
+first READ_KEY in both banks and takes two reads and two writes.
 The sweeps are single wtn_ecc transactions of 2^SET_BITS + 1 slots and are
 left out of every bound here.
 
@@ -239,12 +247,13 @@ Request fields (``X_mq_data``):
 Field           Width              Used by
 =============== ================== ============================================
 op              4                  every operation (``MOP_*``)
-family          1                  READ_KEY, READ_MOVE, OVF_WRITE, DEF_*,
+family          1                  READ_KEY, READ_MOVE, OVF_WRITE, OVF_UPDATE,
+                                   DEF_*, PENDING
+vrf             VRF_BITS           READ_KEY, READ_MOVE, OVF_WRITE, OVF_UPDATE,
+                                   OVF_FLUSH, DEF_*, FLUSH, PENDING
+len             8                  READ_KEY, READ_MOVE, OVF_WRITE, OVF_UPDATE,
                                    PENDING
-vrf             VRF_BITS           READ_KEY, READ_MOVE, OVF_WRITE, OVF_FLUSH,
-                                   DEF_*, FLUSH, PENDING
-len             8                  READ_KEY, READ_MOVE, OVF_WRITE, PENDING
-addr            ADDR_BITS          READ_KEY, OVF_WRITE and PENDING (left
+addr            ADDR_BITS          READ_KEY, OVF_WRITE, OVF_UPDATE and PENDING (left
                                    aligned, zero beyond the length), READ_MOVE
                                    (stored tag)
 mask            NUM_BANKS          READ_SETS, READ_MOVE and WRITE_ROW (one bank
@@ -258,8 +267,9 @@ raw             WAYS               WRITE_ROW: 1 keeps the 72-bit word as given,
                                    0 re-encodes data[63:0]
 old_valid       WAYS               WRITE_ROW: valid bits of the row as last read,
                                    for occupancy
-nh              NH_BITS            OVF_WRITE, DEF_WRITE
-evalid          1                  OVF_WRITE and DEF_WRITE (entry valid), FLUSH
+nh              NH_BITS            OVF_WRITE, OVF_UPDATE, DEF_WRITE
+evalid          1                  OVF_WRITE, OVF_UPDATE and DEF_WRITE (entry
+                                   valid), FLUSH
                                    and PENDING (register active)
 ovf_idx         OVF_IDX_BITS       OVF_WRITE, OVF_READ
 initdef         1                  INIT_ROW: also write both default entries of
@@ -285,6 +295,9 @@ INIT_ROW     writes an empty encoded row at the set in every bank, and with init
              also empty default entries. At set 0 wtn_top zeroes the occupancy
              counters.
 OVF_WRITE    writes overflow entry ovf_idx
+OVF_UPDATE   writes {evalid, nh} to every valid overflow entry equal to the key in
+             family, vrf, len and addr, so evalid 1 replaces the next hop and evalid 0
+             empties the entry. The live count drops by the entries emptied.
 OVF_READ     reads overflow entry ovf_idx into the response
 OVF_CLEAR    empties the overflow store
 OVF_FLUSH    empties every overflow entry of vrf
@@ -699,16 +712,15 @@ s3_search      in    1              the slot is a search
 s3_op          in    MOP_BITS       operation
 s3_family      in    1              family
 s3_vrf         in    VRF_BITS       VRF
-s3_len         in    LEN_BITS       length (READ_KEY, OVF_WRITE)
+s3_len         in    LEN_BITS       length (READ_KEY, OVF_WRITE, OVF_UPDATE)
 s3_addr        in    ADDR_BITS      address or prefix
-s3_nh          in    NH_BITS        next hop (OVF_WRITE)
-s3_evalid      in    1              entry valid (OVF_WRITE)
+s3_nh          in    NH_BITS        next hop (OVF_WRITE, OVF_UPDATE)
+s3_evalid      in    1              entry valid (OVF_WRITE, OVF_UPDATE)
 s3_idx         in    OVF_IDX_BITS   entry (OVF_WRITE, OVF_READ)
 s7_hit         out   1              a search matched an entry
 s7_len         out   LEN_BITS       longest matching length
 s7_nh          out   NH_BITS        its next hop (lowest entry on a tie)
 s7_exact_hit   out   1              READ_KEY found the route
-s7_exact_idx   out   OVF_IDX_BITS   its entry
 s7_free_hit    out   1              an entry is free
 s7_free_idx    out   OVF_IDX_BITS   the lowest free entry
 s7_count       out   OVF_CNT_BITS   valid entries
@@ -723,7 +735,12 @@ count          out   OVF_CNT_BITS   live count for OVF_COUNT
 
 The entries are wtn_ovf_entry flops. Cycles 4 and 5 each reduce the matches
 four to one with wtn_ovf_level, cycle 6 picks the last with wtn_len_pick, and
-wtn_first_set finds the exact and free entries in cycle 4.
+in cycle 4 an OR of the exact flags gives ``s7_exact_hit`` and wtn_first_set
+finds the free entry. No entry index of the exact match leaves the store,
+because OVF_UPDATE finds every such entry again from its own compare in
+cycle 3. An OVF_UPDATE or OVF_FLUSH lowers the live count one cycle late by
+the popcount of the entries it emptied, which is still before the next slot
+samples the count in cycle 4.
 
 wtn_arb
 ~~~~~~~

@@ -294,8 +294,9 @@ maintenance cycles in at most 2n transactions, the worst case being a last copy
 that finds no room after every earlier copy walked 8 deep, followed by the
 removal of the placed copies (a read and a write each). DELETE and MODIFY use
 one transaction per copy: a read and then a write or an empty cycle, one
-overflow write when the overflow store holds the route, and a further read and
-write for every extra bank in which WRITE_SLOT has stored the same copy. Here
+overflow update when the overflow store holds the route, and a further read
+and write for every extra bank, of any class of the route's family, in which
+WRITE_SLOT has stored the same copy. Here
 n is the number of copies, and 1 for a route that goes to the overflow store
 or the default table.
 
@@ -360,10 +361,29 @@ The worst case is about one second at 320 MHz and needs an unbroken flood of
 repairs for the whole flush.
 
 DELETE removes the route (every copy of it), MODIFY replaces its next hop
-(every copy). Where WRITE_SLOT has stored a copy more than once in one row,
-the one write of that row clears or rewrites every entry of the row that
-matches. A /0 DELETE or MODIFY acts on the default entry. A default entry
-with an uncorrectable error counts as absent.
+(every copy). A copy of a route is either of these:
+
+- an entry that matches the route exactly (family, VRF, stored length and
+  tag) in the row that one of its copy addresses gives, in any bank owned by
+  an enabled class of its family, at that bank's own set and entry width
+- an overflow entry with the same family, VRF, length and prefix
+
+The copy addresses are those of the route's own class: the 2^(P - L)
+expansions of a route shorter than its class's P, otherwise the prefix
+itself. A route that no class covers, or that would need more than 256
+copies, has the prefix as its one copy address. DELETE and MODIFY act on every
+copy, and on all the overflow ones in one overflow update. Where WRITE_SLOT has
+stored a copy more than once in one row, the one write of that row clears or
+rewrites every entry of the row that matches. A /0 DELETE or MODIFY acts on the
+default entry. A default entry with an uncorrectable error counts as absent.
+
+Note that an entry that WRITE_SLOT stores at a row no copy address gives is
+not reached. This can happen only in a bank whose class has a longer P than
+both the route's length and its own class's P, because that bank's set index
+takes address bits beyond the route's length, which every copy address of the
+route leaves at zero. Such an entry is not a copy of the route, and searches
+may still match it. DELETE and MODIFY do not look for it, because reading
+every such row would cost up to 2^SET_BITS reads per bank.
 
 READ_SLOT returns one bank slot (code word, error class and corrected data) or
 one overflow entry. WRITE_SLOT writes the 64 data bits of one bank slot with
