@@ -376,14 +376,26 @@ offers the engine's operations one at a time. Each copy is one maintenance
 transaction, and wtn_sched holds the grant for the whole of it, so no other
 agent writes a row between the copy's reads and its writes.
 
-Copy 0 starts with READ_KEY. An exact match in a bank or in the overflow store
-ends the insert with EXISTS and nothing written. Only then, for a route of
-several copies, is the pending register raised with PENDING, inside the same
-transaction. Raising it first would hide the existing route's own copies from
-searches until the insert ended. Later copies start with READ_KEY too. A later
-copy that finds an exact match (copy 0 of a resident route was lost to an
-uncorrectable error, say) must not be placed twice: the insert takes out the
-copies it has placed, as after a failed walk, and completes EXISTS.
+A route of several copies starts with a check phase. It reads copies 0 to
+n - 1 with READ_KEY, CHECK_GROUP (8) reads to a transaction, the last read of
+a group or of the route ending the transaction. The first read that finds the
+route ends the insert with EXISTS and nothing written, with a NOP to close
+the transaction when that read did not. A copy is found by an exact match in
+any route bank of an enabled class of its family (a copy that WRITE_SLOT put
+in another class's bank counts) or in the overflow store. The same test
+decides EXISTS at copy 0 and for a route that goes to the overflow store.
+Placement and roll-back only look at the class's own banks.
+
+Only when no copy is found does copy 0's transaction begin: READ_KEY, then
+PENDING to raise the pending register, then the placement. The register is
+raised only after every copy was read, because it hides the route's own
+copies from searches, and a route found present must stay visible while the
+insert decides. A single-copy route has no check phase, since its own
+READ_KEY is the check, and no pending register. Later copies start with
+READ_KEY too. A later copy that finds an exact match there was written after
+the check phase (by WRITE_SLOT, say) and must not be placed twice: the insert
+takes out the copies it has placed, as after a failed walk, and completes
+EXISTS.
 
 A position is free when every way of it decoded as empty. A way with an
 uncorrectable error is never free and never moved, so an update never places
@@ -458,7 +470,7 @@ FULL when that is full. For a route of several copies the copies already
 placed are taken out behind the pending register, and the route goes to the
 overflow store unexpanded or completes FULL, as before. A failed later copy
 ends its transaction with a NOP, and so does an insert that completes EXISTS
-at copy 0.
+at copy 0 or inside a check transaction.
 
 ============================== ========= ======================================
 Copy                           Reads     Writes
@@ -478,12 +490,14 @@ most 19 x 16 = 304 cycles, plus the four-cycle completion gap.
 The removal of placed copies after a failed walk or a late EXISTS runs one
 copy per transaction (READ_KEY, then WRITE_ROW of the row holding it). The
 longest insert transaction is therefore copy 0 of a multi-copy route that
-walks 8 deep, 19 slots. wtn_del's longest is 2 x NUM_BANKS + 1 slots, for a
-copy that WRITE_SLOT has stored in every bank. The grant waits of the
-maintenance agents section are built on these two lengths. A route of n
-copies needs at most 20n slots: 18n + 2 for its placements
-with the pending set and clear, or, when the last copy fails, 9 for its walk
-reads, a read and a write per placed copy and the overflow write.
+walks 8 deep, 19 slots. A check transaction is at most 8 slots (8 reads, or
+fewer reads and the closing NOP). wtn_del's longest is 2 x NUM_BANKS + 1
+slots, for a copy that WRITE_SLOT has stored in every bank. The grant waits of
+the maintenance agents section are built on these two lengths. A route of
+n > 1 copies needs at most 21n slots in 2n + ceil(n / 8) transactions: n for
+the check, then 18n + 2 for its placements with the pending set and clear,
+or, when the last copy fails, 9 for its walk reads, a read and a write per
+placed copy and the overflow write. A single-copy route needs at most 20.
 
 Unit ports
 ----------

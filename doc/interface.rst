@@ -286,13 +286,24 @@ every moved route throughout. A walk that finds no room changes nothing, and
 the route then goes to the overflow store. INSERT completes FULL only when no
 room was found and the overflow store is full.
 
+INSERT completes EXISTS, with nothing changed, when any copy of the route is
+present, that is, an entry of its VRF, length and copy prefix without an
+uncorrectable error in the overflow store or in a bank of any enabled class of
+its family, at the set that bank's class gives for the copy. A route of
+several copies is checked copy by copy before anything is written, so a
+present route stays visible to searches throughout an INSERT that completes
+EXISTS.
+
 Bounds. One copy of a route uses at most 19 maintenance cycles (9 reads and 9
 writes for a walk of 8 moves, and one cycle for the pending register of a
 multi-copy route). Under saturating search load one copy completes within 304
-cycles of its first maintenance cycle. A route of n copies uses at most 20n
-maintenance cycles in at most 2n transactions, the worst case being a last copy
-that finds no room after every earlier copy walked 8 deep, followed by the
-removal of the placed copies (a read and a write each). DELETE and MODIFY use
+cycles of its first maintenance cycle. A route of n > 1 copies first reads
+every copy, up to 8 reads to a transaction, so its check takes n maintenance
+cycles in ceil(n/8) transactions. It then uses at most 20n maintenance cycles
+in at most 2n transactions, the worst case being a last copy that finds no
+room after every earlier copy walked 8 deep, followed by the removal of the
+placed copies (a read and a write each). A single-copy route has no check and
+uses at most 20 maintenance cycles in at most 2 transactions. DELETE and MODIFY use
 one transaction per copy: a read and then a write or an empty cycle, one
 overflow write when the overflow store holds the route, and a further read and
 write for every extra bank in which WRITE_SLOT has stored the same copy. Here
@@ -322,18 +333,19 @@ its completion on ``m_cpl`` within these numbers of cycles of the beat with
 ``tlast``, under any search load and any repair, scrub and default-table
 traffic:
 
-=============================================== ================ ==============
-Command of n copies                             Full             Reduced
-=============================================== ================ ==============
-INSERT                                          10,142n + 32     1,310n + 32
-DELETE or MODIFY, every copy stored once        4,728n + 48      760n + 48
-DELETE or MODIFY, copies repeated by WRITE_SLOT 5,208n + 48      792n + 48
-=============================================== ================ ==============
+=============================================== ============================== ============================
+Command of n copies                             Full                           Reduced
+=============================================== ============================== ============================
+INSERT, n = 1                                   10,174                         1,342
+INSERT, n > 1                                   10,158n + 4,911 ceil(n/8) + 32 1,326n + 495 ceil(n/8) + 32
+DELETE or MODIFY, every copy stored once        4,728n + 48                    760n + 48
+DELETE or MODIFY, copies repeated by WRITE_SLOT 5,208n + 48                    792n + 48
+=============================================== ============================== ============================
 
 These figures are the engine's wait for each of its transactions plus 16
 cycles for each of its maintenance cycles, and for DELETE and MODIFY 9 cycles
 per copy more for the response of its first read. A 256-copy INSERT during an
-unbroken flood of repairs can therefore take about 2.6 million cycles (8 ms).
+unbroken flood of repairs can therefore take about 2.8 million cycles (8.6 ms).
 
 FLUSH_VRF sweeps the sets in order, one delete-engine transaction of two
 maintenance cycles at a time. In each set it reads every owned bank, clears

@@ -66,6 +66,7 @@ localparam CLASS_BITS     = 3;
 localparam FAMILY_CLASSES = 4;
 localparam MAX_EXPAND_LOG = 8;
 localparam WALK_DEPTH     = 8;
+localparam CHECK_GROUP    = 8;
 localparam POISON_DEPTH   = 16;
 localparam FAULT_DEPTH    = 16;
 

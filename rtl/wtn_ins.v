@@ -4,12 +4,14 @@
 // copy into the row with the most free slots. When every candidate row is
 // full, the copy walks: resident entries are moved to their rows in other
 // banks of the class, up to WALK_DEPTH deep, and the writes go deepest first
-// so every route stays visible. A route of several copies is hidden by the
-// pending register from its first copy's exists check until its last copy is
-// in, and is taken out again and spilled to the overflow store if a copy finds
-// no room. An ACL rule takes one ACL_KEY read of its candidate sets and the
-// ACL overflow store, then one whole-row write into the lowest free set or one
-// write into the ACL overflow store.
+// so every route stays visible. A route of several copies first reads every
+// copy, CHECK_GROUP reads to a transaction, and completes EXISTS with nothing
+// written if any is found in a route bank of its family or the overflow store.
+// Only then is it hidden by the pending register from copy 0's placement
+// until its last copy is in, and it is taken out again and spilled to the
+// overflow store if a copy finds no room. An ACL rule takes one ACL_KEY read
+// of its candidate sets and the ACL overflow store, then one whole-row write
+// into the lowest free set or one write into the ACL overflow store.
 // Not every common parameter or shared constant is used here
 /* verilator lint_off UNUSEDPARAM */
 module wtn_ins #(
@@ -62,6 +64,7 @@ module wtn_ins #(
   localparam [LEN_BITS-1:0] SET_LEN = SET_BITS[LEN_BITS-1:0];
   localparam PAYLOAD_TOP = V6L_PAYLOAD_BITS - 1;
   localparam [WAY_BITS-1:0] WAY_ONE = 1;
+  localparam [COPY_BITS-1:0] GROUP_LAST = CHECK_GROUP - 1;
 
   // Steps of an insert
   localparam [3:0] STEP_BEGIN = 4'd0;
@@ -77,6 +80,7 @@ module wtn_ins #(
   localparam [3:0] STEP_SPILL = 4'd10;
   localparam [3:0] STEP_FINISH = 4'd11;
   localparam [3:0] STEP_ACL_KEY = 4'd12;
+  localparam [3:0] STEP_CHECK = 4'd13;
 
   localparam [1:0] PICK_FREE = 2'd0;
   localparam [1:0] PICK_EXACT = 2'd1;
@@ -129,13 +133,13 @@ module wtn_ins #(
   reg [1:0] kind_reg;
   reg [LEN_BITS-1:0] index_end_reg;
   reg [NUM_BANKS-1:0] scope_reg;
+  reg [NUM_BANKS-1:0] family_banks_reg;
   reg [COPY_LOG_BITS-1:0] copy_bits_reg;
   reg spill_reg;
   reg [1:0] pick_mode_reg;
 
   // Captured key response
   reg exists_reg;
-  reg ovf_exact_reg;
   reg ovf_free_reg;
   reg [OVF_IDX_BITS-1:0] ovf_free_idx_reg;
   reg [ACL_OVF_IDX_BITS-1:0] acl_free_idx_reg;
@@ -226,6 +230,39 @@ module wtn_ins #(
       .copy_bits (class_copy_bits),
       .spill     (class_spill)
   );
+
+  // Route banks of the family, every enabled class
+  reg [NUM_BANKS-1:0] family_banks;
+  reg [BO_BITS-1:0] owner_word;
+  reg [CC_BITS-1:0] owner_class;
+  integer owner_bank;
+
+  always @* begin
+    for (owner_bank = 0; owner_bank < NUM_BANKS; owner_bank = owner_bank + 1) begin
+      owner_word = bank_owner[owner_bank*BO_BITS+:BO_BITS];
+      owner_class = class_cfg[owner_word[CLASS_BITS-1:0]*CC_BITS+:CC_BITS];
+      family_banks[owner_bank] = owner_word[BO_BITS-1] && !owner_word[BO_ACL_BIT] &&
+          owner_class[CC_VALID_BIT] && (owner_word[CLASS_BITS-1] == family_reg);
+    end
+  end
+
+  // A copy counts as present wherever its key read flags it, so a copy that
+  // WRITE_SLOT put in a bank of another class is never placed a second time
+  reg family_exact;
+  integer exact_bank;
+  integer exact_way;
+
+  always @* begin
+    family_exact = 1'b0;
+    for (exact_bank = 0; exact_bank < NUM_BANKS; exact_bank = exact_bank + 1) begin
+      for (exact_way = 0; exact_way < WAYS; exact_way = exact_way + 1) begin
+        if (family_banks_reg[exact_bank] && mrsp_data[MR_READ_LSB+exact_bank] &&
+            mrsp_data[(exact_bank*WAYS+exact_way)*MR_WAY_BITS+MR_WAY_EXACT]) begin
+          family_exact = 1'b1;
+        end
+      end
+    end
+  end
 
   // Class of the rule
   /* verilator lint_off UNUSEDSIGNAL */
@@ -355,6 +392,14 @@ module wtn_ins #(
   wire [COPY_BITS-1:0] last_copy = ~({COPY_BITS{1'b1}} << copy_bits_reg);
   wire [LEN_BITS-1:0] copy_shift = ADDR_LEN - index_end_reg;
   reg [COPY_BITS-1:0] plan_copy;
+
+  // The read of the last copy or of the last of a group ends a check transaction
+  function check_closes;
+    input [COPY_BITS-1:0] copy;
+    begin
+      check_closes = (copy == last_copy) || ((copy & GROUP_LAST) == GROUP_LAST);
+    end
+  endfunction
 
   function [ADDR_BITS-1:0] copy_address;
     input [COPY_BITS-1:0] copy;
@@ -576,6 +621,10 @@ module wtn_ins #(
         end else if (spill_reg) begin
           plan_op   = MOP_READ_KEY;
           plan_step = STEP_SPILL_KEY;
+        end else if (multi) begin
+          plan_op   = MOP_READ_KEY;
+          plan_last = check_closes(copy_reg);
+          plan_step = STEP_CHECK;
         end else begin
           plan_op   = MOP_READ_KEY;
           plan_step = STEP_PLACE;
@@ -610,7 +659,7 @@ module wtn_ins #(
       end
 
       STEP_SPILL_KEY: begin
-        if (ovf_exact_reg) begin
+        if (exists_reg) begin
           plan_status = ST_EXISTS;
         end else if (ovf_free_reg) begin
           plan_op = MOP_OVF_WRITE;
@@ -620,13 +669,34 @@ module wtn_ins #(
         end
       end
 
+      // Every copy is read before the pending register hides the route. A
+      // find after the last read of a transaction needs no closing NOP.
+      STEP_CHECK: begin
+        if (exists_reg) begin
+          plan_op_valid = !mq_last_reg;
+          plan_status   = ST_EXISTS;
+        end else if (copy_reg == last_copy) begin
+          plan_copy = {COPY_BITS{1'b0}};
+          plan_op   = MOP_READ_KEY;
+          plan_last = 1'b0;
+          plan_addr = copy_address(plan_copy);
+          plan_step = STEP_PLACE;
+        end else begin
+          plan_copy = copy_reg + 1'b1;
+          plan_op   = MOP_READ_KEY;
+          plan_last = check_closes(plan_copy);
+          plan_addr = copy_address(plan_copy);
+          plan_step = STEP_CHECK;
+        end
+      end
+
       // The pending register goes up only once copy 0 is known to be new
       STEP_PLACE: begin
         if ((copy_reg == {COPY_BITS{1'b0}}) && exists_reg) begin
           plan_status = ST_EXISTS;
         end else if (exists_reg) begin
-          // A later copy is already there, so copy 0 of a resident route was
-          // lost to an error. We take out the copies placed so far.
+          // A later copy turned up after the check phase. We take out the
+          // copies placed so far.
           plan_late_exists = 1'b1;
           plan_step = STEP_ROLL_START;
         end else if (multi && !pending_reg) begin
@@ -847,6 +917,7 @@ module wtn_ins #(
       kind_reg <= acl_reg ? KIND_ACL : class_kind;
       index_end_reg <= class_index_end;
       scope_reg <= acl_reg ? acl_banks : class_banks;
+      family_banks_reg <= family_banks;
       copy_bits_reg <= acl_reg ? {COPY_LOG_BITS{1'b0}} : class_copy_bits;
       spill_reg <= class_spill || !class_found;
     end
@@ -873,9 +944,8 @@ module wtn_ins #(
 
     // Move reads carry no overflow or candidate fields of the route
     if (response && (mq_op_reg != MOP_READ_MOVE)) begin
-      exists_reg <= pick_exact_any || (acl_reg ? mrsp_data[MR_AOVF_EXACT] :
-          mrsp_data[MR_OVF_HIT_LSB]);
-      ovf_exact_reg <= mrsp_data[MR_OVF_HIT_LSB];
+      exists_reg <= acl_reg ? (pick_exact_any || mrsp_data[MR_AOVF_EXACT]) :
+          (family_exact || mrsp_data[MR_OVF_HIT_LSB]);
       ovf_free_reg <= acl_reg ? mrsp_data[MR_AOVF_FREE] : mrsp_data[MR_OVF_FREE_LSB];
       ovf_free_idx_reg <= mrsp_data[MR_OVF_FIDX_LSB+:OVF_IDX_BITS];
       acl_free_idx_reg <= mrsp_data[MR_AOVF_FIDX_LSB+:ACL_OVF_IDX_BITS];

@@ -72,7 +72,11 @@ bind wtn_ins wtn_engine_chk #(
     .mrsp_valid (mrsp_valid),
     .mrsp_agent (mrsp_agent),
     .mrsp_op    (mrsp_op),
-    .walk_depth (walk_depth)
+    .walk_depth (walk_depth),
+    .class_cfg  (class_cfg),
+    .cmd_op     (cmd_op),
+    .cmd_family (cmd_family),
+    .cmd_len    (cmd_len)
 );
 
 bind wtn_del wtn_engine_chk #(
@@ -103,7 +107,11 @@ bind wtn_del wtn_engine_chk #(
     .mrsp_valid (mrsp_valid),
     .mrsp_agent (mrsp_agent),
     .mrsp_op    (mrsp_op),
-    .walk_depth ('0)
+    .walk_depth ('0),
+    .class_cfg  (class_cfg),
+    .cmd_op     (cmd_op),
+    .cmd_family (cmd_family),
+    .cmd_len    (cmd_len)
 );
 
 bind wtn_bank wtn_bank_chk #(

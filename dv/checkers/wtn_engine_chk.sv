@@ -1,4 +1,4 @@
-// Update engine checker: handshake, command framing, transactions, walks and bounds
+// Update engine checker: handshake, command framing, transactions, walks, bounds and the insert check phase
 module wtn_engine_chk #(
     parameter NUM_BANKS    = 16,
     parameter SET_BITS     = 12,
@@ -27,7 +27,11 @@ module wtn_engine_chk #(
     mrsp_valid,
     mrsp_agent,
     mrsp_op,
-    walk_depth
+    walk_depth,
+    class_cfg,
+    cmd_op,
+    cmd_family,
+    cmd_len
 );
 
   `include "wtn_defs.vh"
@@ -59,6 +63,38 @@ module wtn_engine_chk #(
   input logic [AGENT_BITS-1:0] mrsp_agent;
   input logic [MOP_BITS-1:0] mrsp_op;
   input logic [DEPTH_BITS-1:0] walk_depth;
+  input logic [NUM_CLASSES*CC_BITS-1:0] class_cfg;
+  input logic [3:0] cmd_op;
+  input logic cmd_family;
+  input logic [LEN_BITS-1:0] cmd_len;
+
+  localparam COPY_COUNT_BITS = MAX_EXPAND_LOG + 1;
+
+  // Copies of a route by the class rules of the interface specification: the
+  // covering class with the lowest index expands only when no enabled class
+  // of the family starts shorter, to at most 2^MAX_EXPAND_LOG copies
+  function automatic logic [COPY_COUNT_BITS-1:0] route_copies(
+      input logic [NUM_CLASSES*CC_BITS-1:0] cfg, input logic family, input logic [LEN_BITS-1:0] len);
+    logic [CC_BITS-1:0] word;
+    int covering = -1;
+    int index_end = 0;
+    int min_len = 0;
+    for (int c = FAMILY_CLASSES - 1; c >= 0; c--) begin
+      word = cfg[(int'(family)*FAMILY_CLASSES+c)*CC_BITS+:CC_BITS];
+      if (word[CC_VALID_BIT] && len != '0 && len >= word[CC_MIN_LSB+:LEN_BITS] &&
+          len <= word[CC_MAX_LSB+:LEN_BITS]) begin
+        covering = c;
+        index_end = int'(word[CC_P_LSB+:LEN_BITS]);
+        min_len = int'(word[CC_MIN_LSB+:LEN_BITS]);
+      end
+    end
+    if (covering < 0 || int'(len) >= index_end || index_end - int'(len) > MAX_EXPAND_LOG) return 1;
+    for (int c = 0; c < FAMILY_CLASSES; c++) begin
+      word = cfg[(int'(family)*FAMILY_CLASSES+c)*CC_BITS+:CC_BITS];
+      if (word[CC_VALID_BIT] && int'(word[CC_MIN_LSB+:LEN_BITS]) < min_len) return 1;
+    end
+    return COPY_COUNT_BITS'(1) << (index_end - int'(len));
+  endfunction
 
   logic busy;
   logic in_transaction;
@@ -90,6 +126,10 @@ module wtn_engine_chk #(
   logic [5:0] phase_ops;
   logic [3:0] phase_reads;
   logic [2:0] phase_txns;
+  logic checking;
+  logic [COPY_COUNT_BITS-1:0] check_reads;
+  logic [COPY_COUNT_BITS-1:0] checked;
+  logic [COPY_COUNT_BITS-1:0] copies;
 
   wire start = start_valid && start_ready;
   wire issue = mq_valid && mq_ready;
@@ -110,6 +150,7 @@ module wtn_engine_chk #(
   ));
   wire going_down = step_known && (phase_offset == offset + copy_step);
   wire phase_end = (key_issue || done_valid) && phase_open;
+  wire restart = key_issue && checking && phase_open && (offset == '0);
   wire phase_first = (phase_offset == '0);
   wire quiet_now = busy && !mq_valid && !read_out && !done_valid;
   wire txn_first = issue && (txn_ops == '0);
@@ -143,6 +184,9 @@ module wtn_engine_chk #(
       copy_step <= '0;
       phase_open <= 1'b0;
       phase_down <= 1'b0;
+      checking <= 1'b0;
+      check_reads <= '0;
+      checked <= '0;
     end else begin
       quiet <= quiet_now ? quiet + 3'd1 : 3'd0;
       offer_held <= mq_valid && !mq_ready;
@@ -185,8 +229,23 @@ module wtn_engine_chk #(
         phase_down <= 1'b0;
       end else if (key_issue) begin
         phase_open   <= 1'b1;
-        phase_down   <= phase_down || (phase_open && going_down);
+        phase_down   <= !restart && (phase_down || (phase_open && going_down));
         phase_offset <= offset;
+      end
+
+      // Check phase of an insert: key reads up from copy 0, then copy 0
+      // again; any other operation but a closing NOP ends it
+      if (start) begin
+        checking <= (WALKS != 0);
+        check_reads <= '0;
+        checked <= '0;
+        copies <= (cmd_op == OP_INSERT) ? route_copies(class_cfg, cmd_family, cmd_len) : 1;
+      end else if (restart) begin
+        checking <= 1'b0;
+        checked  <= check_reads;
+      end else if (issue && checking) begin
+        if (op == MOP_READ_KEY) check_reads <= check_reads + 1'b1;
+        else if (op != MOP_NOP) checking <= 1'b0;
       end
       if (key_issue) begin
         phase_ops   <= 6'd1;
@@ -332,7 +391,7 @@ module wtn_engine_chk #(
       // after a failure, ending at copy 0
       a_copy_order :
       assert property (@(posedge clk) disable iff (!rst_n)
-          key_issue && phase_open |-> going_up || going_down);
+          key_issue && phase_open && !restart |-> going_up || going_down);
 
       a_rollback_ends_at_copy0 :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -375,7 +434,17 @@ module wtn_engine_chk #(
 
       a_failed_nop :
       assert property (@(posedge clk) disable iff (!rst_n)
-          key_issue && phase_open && !phase_down && going_down |-> last_op == MOP_NOP);
+          key_issue && phase_open && !phase_down && going_down && !restart |-> last_op == MOP_NOP);
+
+      // A route of several copies is hidden only after a key read of every
+      // copy, at most CHECK_GROUP of them to a transaction
+      a_pending_after_check :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          issue && pending_set |-> !checking && checked == copies);
+
+      a_check_group :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          issue && checking && op == MOP_READ_KEY |-> txn_reads < CHECK_GROUP);
 
       a_clear_transaction :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -384,7 +453,8 @@ module wtn_engine_chk #(
 
       a_phase_failed :
       assert property (@(posedge clk) disable iff (!rst_n)
-          key_issue && phase_open && !phase_down && going_down |-> phase_ops <= FAILED_OPS);
+          key_issue && phase_open && !phase_down && going_down && !restart |->
+          phase_ops <= FAILED_OPS);
     end else begin : g_copy
       // Delete and modify: one transaction per copy, copy 0 first, each
       // opened by its key read; slot commands take at most two operations

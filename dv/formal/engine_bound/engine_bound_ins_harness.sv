@@ -122,6 +122,9 @@ module engine_bound_ins_harness #(
   reg [4:0] phase_ops_reg;
   reg [3:0] phase_reads_reg;
   reg [1:0] phase_txns_reg;
+  reg checking_reg;
+  reg [MAX_EXPAND_LOG:0] check_reads_reg;
+  reg [MAX_EXPAND_LOG:0] checked_reg;
 
   assign txn_open = (txn_ops_reg != 5'd0);
   wire pending_set = (op == MOP_PENDING) && mq_data[MQ_EVALID_LSB];
@@ -135,6 +138,10 @@ module engine_bound_ins_harness #(
   wire phase_end = key_issue || done_valid;
   wire phase_first = (phase_copy_reg == {MAX_EXPAND_LOG{1'b0}});
   wire phase_last = (phase_copy_reg == last_copy);
+
+  // The check phase reads copies up from copy 0, then copy 0 again opens
+  // the placement
+  wire restart = key_issue && checking_reg && phase_open_reg && (copy == {MAX_EXPAND_LOG{1'b0}});
 
   // Limits of the phase that ends now
   wire [4:0] down_ops = 5'd2 + {3'd0, phase_first, 1'b0};
@@ -153,6 +160,9 @@ module engine_bound_ins_harness #(
       phase_ops_reg <= 5'd0;
       phase_reads_reg <= 4'd0;
       phase_txns_reg <= 2'd0;
+      checking_reg <= 1'b0;
+      check_reads_reg <= {(MAX_EXPAND_LOG + 1) {1'b0}};
+      checked_reg <= {(MAX_EXPAND_LOG + 1) {1'b0}};
     end else begin
       if (issue) begin
         txn_ops_reg <= mq_last ? 5'd0 : txn_ops_reg + 1'b1;
@@ -173,8 +183,24 @@ module engine_bound_ins_harness #(
         phase_down_reg <= 1'b0;
       end else if (key_issue) begin
         phase_open_reg <= 1'b1;
-        phase_down_reg <= phase_down_reg || going_down;
+        phase_down_reg <= !restart && (phase_down_reg || going_down);
         phase_copy_reg <= copy;
+      end
+
+      // Check phase
+      if (start) begin
+        checking_reg <= 1'b1;
+        check_reads_reg <= {(MAX_EXPAND_LOG + 1) {1'b0}};
+        checked_reg <= {(MAX_EXPAND_LOG + 1) {1'b0}};
+      end else if (restart) begin
+        checking_reg <= 1'b0;
+        checked_reg  <= check_reads_reg;
+      end else if (issue && checking_reg) begin
+        if (op == MOP_READ_KEY) begin
+          check_reads_reg <= check_reads_reg + 1'b1;
+        end else if (op != MOP_NOP) begin
+          checking_reg <= 1'b0;
+        end
       end
       if (key_issue) begin
         phase_ops_reg   <= 5'd1;
@@ -224,7 +250,7 @@ module engine_bound_ins_harness #(
         assert (copy <= last_copy);
         if (!phase_open_reg) begin
           assert (copy == {MAX_EXPAND_LOG{1'b0}});
-        end else begin
+        end else if (!restart) begin
           assert (going_up || going_down);
         end
       end
@@ -232,14 +258,16 @@ module engine_bound_ins_harness #(
         assert (phase_first);
       end
 
-      // Only copy 0 of a route of several copies raises the pending register
+      // Only copy 0 of a route of several copies raises the pending register,
+      // and only after a check read of every copy
       if (issue && pending_set) begin
         assert ((copy == {MAX_EXPAND_LOG{1'b0}}) && (last_copy != {MAX_EXPAND_LOG{1'b0}}));
+        assert (!checking_reg && (checked_reg == {1'b0, last_copy} + 1'b1));
       end
 
       // A failed copy ends in a NOP, and the second transaction of a placing
       // phase is the PENDING that clears the register
-      if (key_issue && going_down && !phase_down_reg) begin
+      if (key_issue && going_down && !phase_down_reg && !restart) begin
         assert (last_op_reg == MOP_NOP);
       end
       if (issue && !txn_open && !key_issue && phase_open_reg && !phase_down_reg &&

@@ -5,12 +5,17 @@ module top_hard;
   // Command bounds, from the beat with tlast to the completion
 `ifdef WTN_REDUCED
   localparam int INSERT_PER_COPY = 1310;
+  localparam int INSERT_CHECK_WAIT = 495;
   localparam int UPDATE_PER_COPY = 760;
 `else
   localparam int INSERT_PER_COPY = 10142;
+  localparam int INSERT_CHECK_WAIT = 4911;
   localparam int UPDATE_PER_COPY = 4728;
 `endif
   localparam int INSERT_FIXED = 32;
+  // A route of several copies first reads each copy, eight to a transaction
+  localparam int INSERT_CHECK_READ = 16;
+  localparam int INSERT_CHECK_GROUP = 8;
   localparam int UPDATE_FIXED = 48;
 
   // Init sweep, then the clearing sweep of the first enable
@@ -80,6 +85,9 @@ module top_hard;
   function automatic int cmd_bound(int op, int copies);
     int n;
     n = copies > 0 ? copies : 1;
+    if (op == OP_INSERT && n > 1)
+      return (INSERT_PER_COPY + INSERT_CHECK_READ) * n +
+          INSERT_CHECK_WAIT * ((n + INSERT_CHECK_GROUP - 1) / INSERT_CHECK_GROUP) + INSERT_FIXED;
     if (op == OP_INSERT) return INSERT_PER_COPY * n + INSERT_FIXED;
     if (op == OP_DELETE || op == OP_MODIFY) return UPDATE_PER_COPY * n + UPDATE_FIXED;
     if (op == OP_FLUSH_VRF) return flush_bound;

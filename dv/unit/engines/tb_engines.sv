@@ -561,6 +561,11 @@ module tb_engines;
   bit presence_check = 1;
   // Set while WRITE_SLOT has stored a copy twice on purpose
   bit repeats_allowed = 0;
+  // Copies the running insert has read, and a slot written back by the
+  // backdoor when the insert raises the pending register
+  bit copies_read[int];
+  int turn_up_slot = -1;
+  logic [63:0] turn_up_data;
 
   // The running command, for op checks
   int cur_op = 0;
@@ -664,6 +669,10 @@ module tb_engines;
         int free_index = ovf_free_index();
         int exact_index = ovf_exact_index(family, vrf, len, addr);
         if (agent != AGENT_ECC) check_copy_key(agent, addr, family, vrf, len);
+        if (agent == AGENT_INS && !pend_active) begin
+          for (int i = 0; i < cur_copies; i++)
+          if (addr == copy_addr(family, len, cur_addr, i)) copies_read[i] = 1;
+        end
         last_key_addr = addr;
         for (int b = 0; b < NUM_BANKS; b++) begin
           int c = own_class[b];
@@ -828,8 +837,16 @@ module tb_engines;
       MOP_PENDING: begin
         if (evalid) begin
           pending_sets++;
-          if (agent == AGENT_INS && (ins_cmd_ops != 1 || last_ins_op != MOP_READ_KEY))
-            fail("pending register raised before the exists check of copy 0");
+          if (agent == AGENT_INS && (ins_cmd_ops != cur_copies + 1 ||
+                                     last_ins_op != MOP_READ_KEY || copies_read.size() != cur_copies))
+            fail($sformatf("pending register raised after %0d operations, %0d of %0d copies read",
+                           ins_cmd_ops, copies_read.size(), cur_copies));
+          if (agent == AGENT_INS && turn_up_slot >= 0) begin
+            mem_data[turn_up_slot]  = turn_up_data;
+            mem_check[turn_up_slot] = fake_check(turn_up_data);
+            mem_err[turn_up_slot]   = ERR_NONE;
+            turn_up_slot = -1;
+          end
           if (family != cur_family || vrf != cur_vrf || len != cur_len || addr != cur_addr)
             fail("pending register set to a different route");
         end else begin
@@ -1163,6 +1180,7 @@ module tb_engines;
     cur_loc_bank = bank;
     cur_loc_set = index;
     ins_cmd_ops = 0;
+    copies_read.delete();
     cmd_walks.delete();
     @(posedge clk);
     cmd_op <= op[3:0];
@@ -1285,7 +1303,7 @@ module tb_engines;
         if (slots > 18) fail($sformatf("insert of one copy took %0d slots", slots));
       end else begin
         note_slots($sformatf("insert, %0d copies", copies), slots);
-        if (slots > 19 * copies + 1)
+        if (slots > 19 * copies + 2)
           fail($sformatf("insert of %0d copies took %0d slots", copies, slots));
       end
     end else if (op != OP_INSERT && status == ST_OK && len > 0) begin
@@ -1479,42 +1497,67 @@ module tb_engines;
     check_table();
   endtask
 
-  // A resident route whose copy 0 was lost to an uncorrectable error. A new
-  // insert of it must not place any copy twice: it takes out the copy 0 it
-  // placed and completes EXISTS, with the later copies left alone.
-  task automatic late_exists(input int family, input int len, input logic [ADDR_BITS-1:0] raw_addr);
+  // A resident route whose copy 0 was lost to an uncorrectable error, or
+  // emptied. The check phase finds a later copy, so the insert completes
+  // EXISTS without touching the pending register or any slot. With turn_up,
+  // copy 1 is gone too and comes back when the pending register goes up, as
+  // if written between the check and its placement. The insert then takes
+  // out the copy 0 it placed behind the pending register.
+  task automatic late_exists(input int family, input int len, input logic [ADDR_BITS-1:0] raw_addr,
+                             input bit emptied, input bit turn_up);
     logic [ADDR_BITS-1:0] addr = mask_to(raw_addr, len);
     int c = class_for(family, len);
     int copies = copies_for(family, len);
-    logic [ADDR_BITS-1:0] first = copy_addr(family, len, addr, 0);
-    int lost = -1;
+    int lost[2] = '{-1, -1};
     logic [63:0] saved_data;
     logic [7:0] saved_check;
     int status;
     int slots;
 
     expect_route(OP_INSERT, family, 3, len, addr, 5, ST_OK);
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (!(own_en[b] && own_class[b] == c)) continue;
-      for (int w = 0; w < WAYS; w++)
-      if (exact_at(b, c, set_of(b, c, 3, first), w, 3, len, first))
-        lost = slot_index(b, set_of(b, c, 3, first), w);
+    for (int i = 0; i < 2; i++) begin
+      logic [ADDR_BITS-1:0] copy = copy_addr(family, len, addr, i);
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!(own_en[b] && own_class[b] == c)) continue;
+        for (int w = 0; w < WAYS; w++)
+        if (exact_at(b, c, set_of(b, c, 3, copy), w, 3, len, copy))
+          lost[i] = slot_index(b, set_of(b, c, 3, copy), w);
+      end
     end
-    if (lost < 0) begin
-      fail("late exists: copy 0 not found after the insert");
+    if (copies < 2 || lost[0] < 0 || lost[1] < 0) begin
+      fail("late exists: copies 0 and 1 not found after the insert");
       return;
     end
-    saved_data = mem_data[lost];
-    saved_check = mem_check[lost];
-    mem_err[lost] = ERR_UNC;
+    saved_data  = mem_data[lost[0]];
+    saved_check = mem_check[lost[0]];
+    if (emptied) begin
+      mem_data[lost[0]]  = '0;
+      mem_check[lost[0]] = fake_check('0);
+    end else begin
+      mem_err[lost[0]] = ERR_UNC;
+    end
+    if (turn_up) begin
+      turn_up_data = mem_data[lost[1]];
+      turn_up_slot = lost[1];
+      mem_data[lost[1]] = '0;
+      mem_check[lost[1]] = fake_check('0);
+    end
 
     reset_stats();
     issue_command(OP_INSERT, family, 3, len, addr, 6, 0, 0, 0, 0, '0, status, slots);
     if (status != ST_EXISTS)
       fail($sformatf("late exists: insert gave %s, expected EXISTS", status_name(status)));
-    if (pending_sets != 1 || pending_clears != 1)
+    if (turn_up_slot >= 0) begin
+      fail("late exists: copy 1 never came back");
+      turn_up_slot = -1;
+    end
+    if (turn_up && (pending_sets != 1 || pending_clears != 1))
       fail("late exists: pending register not set and cleared once");
-    if (slots > 20 * copies)
+    if (!turn_up && (pending_sets != 0 || pending_clears != 0))
+      fail("late exists: pending register used although a copy was found in the check");
+    if (!turn_up && slots > copies + 1)
+      fail($sformatf("late exists: %0d slots for a check of %0d copies", slots, copies));
+    if (slots > 21 * copies)
       fail($sformatf("late exists: %0d slots for %0d copies", slots, copies));
     for (int i = 0; i < copies; i++) begin
       logic [ADDR_BITS-1:0] copy = copy_addr(family, len, addr, i);
@@ -1532,11 +1575,49 @@ module tb_engines;
       if (found != ((i == 0) ? 0 : 1))
         fail($sformatf("late exists: copy %0d held %0d times", i, found));
     end
-    if (mem_err[lost] != ERR_UNC || mem_data[lost] != saved_data || mem_check[lost] != saved_check)
+    if (emptied && (mem_data[lost[0]] != '0 || mem_err[lost[0]] != ERR_NONE))
+      fail("late exists: the emptied copy 0 was written");
+    if (!emptied && (mem_err[lost[0]] != ERR_UNC || mem_data[lost[0]] != saved_data ||
+                     mem_check[lost[0]] != saved_check))
       fail("late exists: the poisoned copy 0 was rewritten");
 
     // Copy 0 back in place, then the whole table must agree again
-    mem_err[lost] = ERR_NONE;
+    mem_data[lost[0]] = saved_data;
+    mem_check[lost[0]] = saved_check;
+    mem_err[lost[0]] = ERR_NONE;
+    check_table();
+  endtask
+
+  // A copy that WRITE_SLOT left in a bank of another class of the family
+  // counts as present: the insert completes EXISTS with nothing written
+  task automatic other_class_copy(input int len, input int copy, input logic [ADDR_BITS-1:0] raw_addr,
+                                  input int other, input int bank);
+    logic [ADDR_BITS-1:0] addr = mask_to(raw_addr, len);
+    logic [ADDR_BITS-1:0] copy_address = copy_addr(0, len, addr, copy);
+    int set = set_of(bank, other, 2, copy_address);
+    int status;
+    int slots;
+    int placed = 0;
+
+    put_entry(bank, 0, other, 2, len, copy_address, 7, ERR_NONE);
+    reset_stats();
+    issue_command(OP_INSERT, 0, 2, len, addr, 6, 0, 0, 0, 0, '0, status, slots);
+    if (status != ST_EXISTS)
+      fail($sformatf("other-class copy: insert of /%0d gave %s, expected EXISTS", len,
+                     status_name(status)));
+    if (pending_sets != 0 || pending_clears != 0)
+      fail("other-class copy: pending register used");
+    if (!exact_at(bank, other, set, 0, 2, len, copy_address) || nh_at(bank, set, 0, other) != 7)
+      fail("other-class copy: the resident copy changed");
+    foreach (touched[slot]) if (mem_data[slot][SLOT_VALID_BIT]) placed++;
+    if (placed != 1)
+      fail($sformatf("other-class copy: %0d valid slots after EXISTS, expected 1", placed));
+
+    // Take it out again, so the table holds only committed routes
+    for (int w = 0; w < WAYS; w++) begin
+      mem_data[slot_index(bank, set, w)]  = '0;
+      mem_check[slot_index(bank, set, w)] = fake_check('0);
+    end
     check_table();
   endtask
 
@@ -2244,7 +2325,9 @@ module tb_engines;
     reset_stats();
     expect_route(OP_INSERT, 0, 1, 8, addr_top(0, 'h61, 8), 9, ST_OK);
     if (pending_sets != 0) fail("pending used for a single copy");
-    late_exists(0, 3, addr_top(0, 'hA0, 8));
+    late_exists(0, 3, addr_top(0, 'hA0, 8), 0, 0);
+    late_exists(0, 4, addr_top(0, 'hB0, 8), 1, 0);
+    late_exists(0, 4, addr_top(0, 'hC0, 8), 0, 1);
 
     error_rows(0, 8, addr_top(0, 'h3C, 8));
     slot_access(0, 7, addr_top(0, 'h92, 8));
@@ -2262,6 +2345,15 @@ module tb_engines;
     lengths = '{1, 2, 3, 4, 4, 5, 6, 7, 8, 8, 0};
     churn(0, CHURN_COMMANDS, 2, lengths);
     if (rollback_writes == 0) fail("no expansion ever rolled back");
+
+    // Copies in a bank of the other IPv4 class, of a two-copy route and of
+    // a single-copy one
+    clear_routes();
+    set_classes_off();
+    set_class(0, 1, 4, 4, 0, 0);
+    set_class(1, 5, 8, 5, 1, 1);
+    other_class_copy(3, 1, addr_top(0, 'h64, 8), 1, 1);
+    other_class_copy(4, 0, addr_top(0, 'h90, 8), 1, 1);
 
     // IPv6 two-way entries, then lengths no class covers
     clear_routes();
@@ -2417,7 +2509,11 @@ module tb_engines;
       .mrsp_valid (mrsp_valid),
       .mrsp_agent (mrsp_agent),
       .mrsp_op    (mrsp_op),
-      .walk_depth (walk_depth)
+      .walk_depth (walk_depth),
+      .class_cfg  (class_cfg),
+      .cmd_op     (cmd_op),
+      .cmd_family (cmd_family),
+      .cmd_len    (cmd_len)
   );
 
   bind wtn_del wtn_flush_chk #(
@@ -2463,7 +2559,11 @@ module tb_engines;
       .mrsp_valid (mrsp_valid),
       .mrsp_agent (mrsp_agent),
       .mrsp_op    (mrsp_op),
-      .walk_depth ('0)
+      .walk_depth ('0),
+      .class_cfg  (class_cfg),
+      .cmd_op     (cmd_op),
+      .cmd_family (cmd_family),
+      .cmd_len    (cmd_len)
   );
 
   // Two-way IPv6 insert where every candidate pair has one poisoned way. The
