@@ -303,13 +303,14 @@ cycles in ceil(n/8) transactions. It then uses at most 20n maintenance cycles
 in at most 2n transactions, the worst case being a last copy that finds no
 room after every earlier copy walked 8 deep, followed by the removal of the
 placed copies (a read and a write each). A single-copy route has no check and
-uses at most 20 maintenance cycles in at most 2 transactions. DELETE and MODIFY use
-one transaction per copy: a read and then a write or an empty cycle, one
-overflow update when the overflow store holds the route, and a further read
-and write for every extra bank, of any class of the route's family, in which
-WRITE_SLOT has stored the same copy. Here
-n is the number of copies, and 1 for a route that goes to the overflow store
-or the default table.
+uses at most 20 maintenance cycles in at most 2 transactions. DELETE and
+MODIFY use one transaction per copy: a read and then a write or an empty
+cycle, one overflow update when the overflow store holds the route, and a
+further read and write for every extra bank, of any class of the route's
+family, in which WRITE_SLOT has stored the same copy. Here n is the number of
+copies, also for an expanded route that went to the overflow store because a
+copy found no room, and 1 for a route that no enabled class covers, that would
+need more than 256 copies, or that goes to the default table.
 
 The maintenance requesters take turns: repair and scrub, the default-table
 access of DEF_CMD, the insert engine and the delete engine. Each turn is one

@@ -1600,7 +1600,7 @@ module tb_engines;
 
   // A copy that WRITE_SLOT left in a bank of another class of the family
   // counts as present: the insert completes EXISTS with nothing written
-  task automatic other_class_copy(input int len, input int copy, input logic [ADDR_BITS-1:0] raw_addr,
+  task automatic other_class_exists(input int len, input int copy, input logic [ADDR_BITS-1:0] raw_addr,
                                   input int other, input int bank);
     logic [ADDR_BITS-1:0] addr = mask_to(raw_addr, len);
     logic [ADDR_BITS-1:0] copy_address = copy_addr(0, len, addr, copy);
@@ -2436,8 +2436,8 @@ module tb_engines;
     set_classes_off();
     set_class(0, 1, 4, 4, 0, 0);
     set_class(1, 5, 8, 5, 1, 1);
-    other_class_copy(3, 1, addr_top(0, 'h64, 8), 1, 1);
-    other_class_copy(4, 0, addr_top(0, 'h90, 8), 1, 1);
+    other_class_exists(3, 1, addr_top(0, 'h64, 8), 1, 1);
+    other_class_exists(4, 0, addr_top(0, 'h90, 8), 1, 1);
 
     // IPv6 two-way entries, then lengths no class covers
     clear_routes();
