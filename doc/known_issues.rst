@@ -47,6 +47,25 @@ top_copies_other_class_delete_reduced DELETE leaves such a copy, and searches st
                                       the route.
 top_copies_other_class_delete         The same at full size, a /26 (``make regress``
                                       only).
+top_copies_exists_poison_reduced      The exists_lost failure with copy 0 unreadable
+                                      (a double-bit error) instead of empty. The
+                                      INSERT completes EXISTS, but 90 searches in a row
+                                      of copy 1 miss while it runs.
+top_copies_exists_poison              The same at full size (``make regress`` only).
+top_copies_other_class_exists_reduced INSERT of a route whose only copy sits in a bank
+                                      of the other IPv4 class completes OK and places
+                                      a second entry in its own class, where EXISTS is
+                                      expected. The exists check reads only the banks
+                                      of the route's own class.
+top_copies_other_class_exists         The same at full size, a /26 (``make regress``
+                                      only).
+top_copies_ovf_and_bank_reduced       MODIFY of a route held in a bank and twice in
+                                      the overflow store rewrites the bank entry and
+                                      only the lowest overflow entry. DELETE leaves the
+                                      other overflow entry valid, so OVF_COUNT reads 1
+                                      and searches still hit the old next hop.
+top_copies_ovf_and_bank               The same at full size, a /26 (``make regress``
+                                      only).
 ===================================== ===================================================
 
 Features not yet built

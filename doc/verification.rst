@@ -202,8 +202,29 @@ top_copies_* Copies that commands must still find, each case at both sizes
              MODIFY and DELETE must act on that copy as well. Full size:
              classes [16,24] and [25,32] with P = 17 on four banks each, with
              a /16, a /12 and a /26. Reduced size: classes [4,5] and [6,8]
-             with P = 5 on one bank each, with a /4, a /3 and a /7. All ten
-             runs fail on the present design (see the known issues).
+             with P = 5 on one bank each, with a /4, a /3 and a /7.
+             exists_poison repeats exists_lost with copy 0 left in place and
+             two of its slot bits flipped through the backdoor, so the slot
+             reads uncorrectable. The INSERT must complete EXISTS, every
+             search must hit the route (the error flag is allowed), and the
+             slot must still read uncorrectable afterwards. other_class_exists
+             writes the entry that the shorter class forms for a route of the
+             longer class into a bank of the shorter class, at the set that
+             class's index field and skew give, and then inserts the route.
+             The INSERT must complete EXISTS and leave the candidate rows of
+             the route's own class empty. ovf_and_bank inserts a route of the
+             longer class into its bank and writes two overflow entries of it.
+             MODIFY must rewrite all three and DELETE must clear all three,
+             with OVF_COUNT back at 0. other_class_v6 runs at full size only,
+             because four-way entries need four ways. It inserts a /48 of a
+             two-way class [24,64] with P = 32 and writes its four-way entry
+             into a set of the lowest bank of a four-way class [65,128] with
+             P = 65, which owns banks below the two-way class, so that the
+             copy wins the tie. After MODIFY both must read back with the new
+             next hop, each in its own format, and a search of the prefix
+             must return it. After DELETE both must read back empty and the
+             search must miss. Every one of these runs fails on the present
+             design (see the known issues).
 top_ecc      Use case 4. Single-bit flips in slots holding IPv4 and IPv6
              routes, alone and several at once across banks, and in both
              default tables, each repaired within 4,096 cycles with the flag

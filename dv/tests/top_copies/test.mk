@@ -31,5 +31,15 @@ top_copies_$(1)_reduced_BUILD  = $$(TOP_TESTS_REDUCED_BUILD)
 top_copies_$(1)_reduced_ARGS  := +top_copy_faults +CASE=$(1) +KEEP_GOING
 endef
 
-$(foreach case,exists_lost ovf_twice_modify ovf_twice_delete other_class_modify other_class_delete,\
+$(foreach case,exists_lost ovf_twice_modify ovf_twice_delete other_class_modify \
+  other_class_delete exists_poison other_class_exists ovf_and_bank,\
   $(eval $(call copy_fault_test,$(case))))
+
+# A copy of the other IPv6 entry width needs four-way entries, which the
+# reduced size (two ways) does not have, so this case has a full-size run only
+TESTS += top_copies_other_class_v6
+top_copies_other_class_v6_TOP   := tb_top_tests
+top_copies_other_class_v6_SRCS   = $(TOP_TESTS_SRCS)
+top_copies_other_class_v6_FLAGS :=
+top_copies_other_class_v6_BUILD := top_tests
+top_copies_other_class_v6_ARGS  := +top_copy_faults +CASE=other_class_v6 +KEEP_GOING

@@ -19,6 +19,10 @@ module top_copies;
   localparam int LEN_V4_BOTH = 28;
 `endif
 
+  // Slot bits flipped to give an uncorrectable word
+  localparam int POISON_LOW = 5;
+  localparam int POISON_HIGH = 40;
+
   typedef bit [63:0] word_t;
 
   // An entry position: bank, set and first way
@@ -537,21 +541,24 @@ module top_copies;
              when, index, beats[0], beats[1], beats[2]);
   endtask
 
-  // INSERT of a route already present whose copy 0 WRITE_SLOT has emptied.
-  // The INSERT must complete EXISTS and change nothing, and every search of
-  // copy 1 sent meanwhile must hit the route.
-  task automatic exists_lost_case();
+  // INSERT of a route already present whose copy 0 WRITE_SLOT has emptied,
+  // or whose copy 0 slot holds a double-bit error. The INSERT must complete
+  // EXISTS and change nothing, and every search of copy 1 sent meanwhile
+  // must hit the route.
+  task automatic exists_case(bit poison);
     string name;
     key_t key;
     addr_t prefix, probe_addr, copy_prefix[2];
-    int c, vrf, len, p, n, nh, nh_second, count;
-    word_t words[2][4], words_second[4], empty[4];
+    int c, vrf, len, p, n, nh, nh_second, count, err;
+    word_t words[2][4], words_second[4], empty[4], seen;
     spot_t spots[2], spot;
     int rows[$], copy0_rows[$];
     bit found, good;
     logic [31:0] value;
+    bit [ROW_BITS-1:0] row;
 
-    name = "INSERT of a route with copy 0 gone";
+    name = poison ? "INSERT of a route with copy 0 uncorrectable" :
+        "INSERT of a route with copy 0 gone";
     c = 0;
     vrf = 1;
     nh = 5;
@@ -602,16 +609,35 @@ module top_copies;
     for (int i = 0; i < rows.size() / n; i++) copy0_rows.push_back(rows[i]);
     probe({name, ", after the first INSERT"}, 0, vrf, probe_addr, len, nh);
 
-    // Empty copy 0
-    write_slot(spots[0].bank, spots[0].set, spots[0].way, '0);
-    expect_entry({name, ", after WRITE_SLOT"}, spots[0], 1, empty);
-    expect_entry({name, ", after WRITE_SLOT"}, spots[1], 1, words[1]);
-    tb_top_tests.h.read_ok(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + 4), value);
-    $display("[%0d] %s: WRITE_SLOT emptied %s, copy 1 still reads %016h, CLASS_OCC %0d reads %0d",
-             tb_top_tests.h.cycle, name, spot_str(spots[0]), words[1][0], c, value);
-    if (value != 1)
-      tb_top_tests.h.fail($sformatf("%s: CLASS_OCC %0d reads %0d after WRITE_SLOT, expected 1", name,
-                                    c, value));
+    if (poison) begin
+      // Two flipped bits of copy 0's slot. Searches and scrub may flag the
+      // slot from now on but must still return exact results.
+      tb_top_tests.h.ecc_mode = 1;
+      repeat (RESULT_LATENCY + 4) @(posedge tb_top_tests.h.clk);
+      tb_top_tests.h.bd_read_row(spots[0].bank, spots[0].set, row);
+      row[spots[0].way*SLOT_BITS+POISON_LOW] ^= 1'b1;
+      row[spots[0].way*SLOT_BITS+POISON_HIGH] ^= 1'b1;
+      @(negedge tb_top_tests.h.clk);
+      tb_top_tests.h.bd_write_row(spots[0].bank, spots[0].set, row);
+      read_slot(spots[0].bank, spots[0].set, spots[0].way, seen, err);
+      $display("[%0d] %s: bits %0d and %0d of %s flipped, READ_SLOT gives %016h err %0d",
+               tb_top_tests.h.cycle, name, POISON_LOW, POISON_HIGH, spot_str(spots[0]), seen, err);
+      if (err != ERR_UNC)
+        tb_top_tests.h.fail($sformatf("%s: READ_SLOT %s gave err %0d after two flips, expected %0d",
+                                      name, spot_str(spots[0]), err, ERR_UNC));
+      expect_entry({name, ", after the flips"}, spots[1], 1, words[1]);
+    end else begin
+      // Empty copy 0
+      write_slot(spots[0].bank, spots[0].set, spots[0].way, '0);
+      expect_entry({name, ", after WRITE_SLOT"}, spots[0], 1, empty);
+      expect_entry({name, ", after WRITE_SLOT"}, spots[1], 1, words[1]);
+      tb_top_tests.h.read_ok(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + 4), value);
+      $display("[%0d] %s: WRITE_SLOT emptied %s, copy 1 still reads %016h, CLASS_OCC %0d reads %0d",
+               tb_top_tests.h.cycle, name, spot_str(spots[0]), words[1][0], c, value);
+      if (value != 1)
+        tb_top_tests.h.fail($sformatf("%s: CLASS_OCC %0d reads %0d after WRITE_SLOT, expected 1",
+                                      name, c, value));
+    end
 
     // Second INSERT with searches of copy 1 back to back
     tally_want = '{1, len, nh};
@@ -650,8 +676,26 @@ module top_copies;
       tb_top_tests.h.fail($sformatf("%s: copy 0 with next hop %0d placed %0d times after EXISTS, expected none",
                                     name, nh, count));
 
-    // Put copy 0 back, so the banks hold the model's route again
+    // An update never places an entry in an uncorrectable slot, so the
+    // slot still holds the flipped word
+    if (poison) begin
+      read_slot(spots[0].bank, spots[0].set, spots[0].way, seen, err);
+      if (err != ERR_UNC)
+        tb_top_tests.h.fail($sformatf("%s: READ_SLOT %s gave %016h err %0d after EXISTS, expected the uncorrectable word",
+                                      name, spot_str(spots[0]), seen, err));
+    end
+
+    // Put copy 0 back, so the banks hold the model's route again. With a
+    // flipped slot, we wait for the repair of its row to end first, since
+    // repair writes an unlisted uncorrectable slot back as its raw word.
+    if (poison) repeat (2000) @(posedge tb_top_tests.h.clk);
     write_slot(spots[0].bank, spots[0].set, spots[0].way, words[0][0]);
+    if (poison) begin
+      expect_entry({name, ", copy 0 written back"}, spots[0], 1, words[0]);
+      tb_top_tests.h.quiesce();
+      repeat (RESULT_LATENCY + 4) @(posedge tb_top_tests.h.clk);
+      tb_top_tests.h.ecc_mode = 0;
+    end
     probe({name, ", copy 0 written back"}, 0, vrf, copy_prefix[0], len, nh);
     probe({name, ", copy 0 written back"}, 0, vrf, probe_addr, len, nh);
   endtask
@@ -858,6 +902,304 @@ module top_copies;
     end
   endtask
 
+  // A route of class 1 present only as the entry class 0 forms for it,
+  // stored by WRITE_SLOT in a class 0 bank at the set that class 0's index
+  // field and skew give. INSERT of the route must find that copy and
+  // complete EXISTS with nothing changed.
+  task automatic other_class_exists_case();
+    string name;
+    key_t key;
+    addr_t prefix, probe_addr;
+    int c, c_other, vrf, len, nh, nh_second, bank, own_set, count;
+    word_t words[4], own_words[4], own_second[4];
+    spot_t copy, spot;
+    int rows[$];
+    bit good;
+
+    name = "INSERT of a route whose copy sits in another class";
+    c = 1;
+    c_other = 0;
+    vrf = 2;
+    nh = 4;
+    nh_second = 11;
+`ifdef WTN_REDUCED
+    len = 7;
+    prefix = v4_addr(8'hC6);
+    probe_addr = v4_addr(8'hC7);
+`else
+    len = 26;
+    prefix = v4_addr(32'hC2A5_5A40);
+    probe_addr = v4_addr(32'hC2A5_5A6B);
+`endif
+    fault_layout();
+    key = make_key(0, vrf, len, prefix);
+    if (tb_top_tests.h.model.class_of(0, len) != c || tb_top_tests.h.model.copies(0, len) != 1) begin
+      tb_top_tests.h.fail($sformatf("%s: /%0d is in class %0d with %0d copies, expected class %0d with 1",
+                                    name, len, tb_top_tests.h.model.class_of(0, len),
+                                    tb_top_tests.h.model.copies(0, len), c));
+      return;
+    end
+
+    // The entry in the format of the bank's own class, and the one the
+    // route's own class would store
+    copy_words(c_other, vrf, len, prefix, nh, words);
+    entry_words(c, key, nh, own_words);
+    entry_words(c, key, nh_second, own_second);
+    bank = tb_top_tests.h.model.class_banks[c_other][0];
+    copy.bank = bank;
+    copy.set = int'(tb_top_tests.h.model.copy_set(c_other, vrf, prefix, bank));
+    copy.way = 0;
+    own_set = int'(tb_top_tests.h.model.copy_set(c, vrf, prefix, bank));
+    $display("[%0d] %s: %s of class %0d, copy at %s (the set of class %0d there, set %0d under class %0d) reads %016h",
+             tb_top_tests.h.cycle, name, key_str(key), c, spot_str(copy), c_other, own_set, c,
+             words[0]);
+
+    // The copy, which searches of the route read and match
+    write_slot(copy.bank, copy.set, copy.way, words[0]);
+    occupancy[c_other]++;
+    expect_entry({name, ", after WRITE_SLOT"}, copy, 1, words);
+    tb_top_tests.h.model.add(key, nh);
+    check_occupancy({name, ", after WRITE_SLOT"});
+    probe({name, ", after WRITE_SLOT"}, 0, vrf, probe_addr, len, nh);
+
+    // INSERT finds the copy
+    tb_top_tests.h.insert(0, vrf, len, prefix, nh_second);
+    expect_status({name, ": INSERT"}, ST_EXISTS, good);
+    expect_entry({name, ", after INSERT"}, copy, 1, words);
+    tb_top_tests.h.model.candidate_rows(key, c, 1, rows);
+    find_words(rows, 1, own_second, count, spot);
+    if (count != 0)
+      tb_top_tests.h.fail($sformatf("%s: INSERT placed the route with next hop %0d in %0d candidate rows of class %0d, expected none",
+                                    name, nh_second, count, c));
+    find_words(rows, 1, own_words, count, spot);
+    if (count != 0)
+      tb_top_tests.h.fail($sformatf("%s: class %0d holds the route with next hop %0d in %0d candidate rows, expected none",
+                                    name, c, nh, count));
+    foreach (rows[i]) begin
+      word_t seen;
+      int err;
+      for (int w = 0; w < WAYS; w++) begin
+        read_slot(rows[i] / SETS, rows[i] % SETS, w, seen, err);
+        if (seen != 0)
+          tb_top_tests.h.fail($sformatf("%s: candidate row bank %0d set %0d way %0d of class %0d reads %016h after EXISTS, expected empty",
+                                        name, rows[i] / SETS, rows[i] % SETS, w, c, seen));
+      end
+    end
+    check_occupancy({name, ", after INSERT"});
+    probe({name, ", after INSERT"}, 0, vrf, probe_addr, len, nh);
+    expect_ovf_count({name, ", after INSERT"}, 0);
+
+    // Take the copy out again by WRITE_SLOT
+    write_slot(copy.bank, copy.set, copy.way, '0);
+    occupancy[c_other]--;
+    tb_top_tests.h.model.remove(key);
+    probe({name, ", copy emptied"}, 0, vrf, probe_addr, 0, -1);
+  endtask
+
+  // A two-way IPv6 route with a copy that WRITE_SLOT stored in a four-way
+  // bank, as that bank's class forms the entry, at the set its index field
+  // and skew give for the route's prefix. The four-way class owns the lowest
+  // banks, so the copy wins the tie and searches show its next hop. MODIFY
+  // must rewrite the copy in the four-way format and DELETE must clear it.
+  // At the reduced size WAYS is 2, so four-way entries do not exist and the
+  // case runs at full size only.
+  task automatic other_class_v6_case();
+    string name;
+    key_t key;
+    addr_t prefix;
+    int c, c_other, vrf, len, nh, nh_new, width, width_other;
+    word_t words[4], words_new[4], copy_now[4], copy_new[4], empty[4];
+    spot_t home, copy;
+    bit found, good;
+
+    name = "MODIFY and DELETE of an IPv6 route with a copy of the other width";
+`ifdef WTN_REDUCED
+    tb_top_tests.h.fail({name, ": four-way IPv6 entries do not exist at the reduced size"});
+`else
+    c = 4;
+    c_other = 5;
+    vrf = 4;
+    len = 48;
+    nh = 21;
+    nh_new = 37;
+    tb_top_tests.h.model.set_class(c, 24, 64, 32, 3);
+    tb_top_tests.h.model.set_class(c_other, 65, 128, 65, 4);
+    tb_top_tests.h.own(0, 4, c_other);
+    tb_top_tests.h.own(4, 3, c);
+    layout();
+    prefix = random_addr(1) & prefix_mask(len);
+    key = make_key(1, vrf, len, prefix);
+    width = kind_ways(tb_top_tests.h.model.class_kind(c));
+    width_other = kind_ways(tb_top_tests.h.model.class_kind(c_other));
+    if (tb_top_tests.h.model.class_of(1, len) != c || tb_top_tests.h.model.copies(1, len) != 1 ||
+        width != 2 || width_other != 4) begin
+      tb_top_tests.h.fail($sformatf("%s: /%0d is in class %0d with %0d copies, widths %0d and %0d",
+                                    name, len, tb_top_tests.h.model.class_of(1, len),
+                                    tb_top_tests.h.model.copies(1, len), width, width_other));
+      return;
+    end
+    entry_words(c, key, nh, words);
+    entry_words(c, key, nh_new, words_new);
+    copy_words(c_other, vrf, len, prefix, nh, copy_now);
+    copy_words(c_other, vrf, len, prefix, nh_new, copy_new);
+    foreach (empty[k]) empty[k] = '0;
+
+    // Insert and find the entry
+    $display("[%0d] %s: %s next hop %0d in class %0d", tb_top_tests.h.cycle, name, key_str(key), nh,
+             c);
+    tb_top_tests.h.insert(1, vrf, len, prefix, nh);
+    expect_status({name, ": INSERT"}, ST_OK, good);
+    if (!good) return;
+    occupancy[c] += width;
+    locate(c, key, words, home, found);
+    if (!found) return;
+    $display("[%0d] %s: INSERT placed the entry at %s", tb_top_tests.h.cycle, name, spot_str(home));
+
+    // The copy fills a set of the lowest four-way bank. Searches read that
+    // set for addresses of the route with zeros from the route's length to
+    // the four-way class's P, such as the prefix itself.
+    copy.bank = tb_top_tests.h.model.class_banks[c_other][0];
+    copy.set = int'(tb_top_tests.h.model.copy_set(c_other, vrf, prefix, copy.bank));
+    copy.way = 0;
+    for (int k = width_other - 1; k >= 0; k--) write_slot(copy.bank, copy.set, k, copy_now[k]);
+    occupancy[c_other] += width_other;
+    expect_entry({name, ", after WRITE_SLOT"}, copy, width_other, copy_now);
+    $display("[%0d] %s: WRITE_SLOT of the four-way copy at %s, way 0 %016h", tb_top_tests.h.cycle,
+             name, spot_str(copy), copy_now[0]);
+    check_occupancy({name, ", after WRITE_SLOT"});
+    probe({name, ", after WRITE_SLOT"}, 1, vrf, prefix, len, nh);
+
+    // MODIFY rewrites both, each in its own format
+    tb_top_tests.h.modify(1, vrf, len, prefix, nh_new);
+    expect_status({name, ": MODIFY"}, ST_OK, good);
+    expect_entry({name, ", after MODIFY, entry placed by INSERT"}, home, width, words_new);
+    expect_entry({name, ", after MODIFY, four-way copy"}, copy, width_other, copy_new);
+    probe({name, ", after MODIFY"}, 1, vrf, prefix, len, nh_new);
+    check_occupancy({name, ", after MODIFY"});
+
+    // DELETE clears both
+    tb_top_tests.h.delete_route(1, vrf, len, prefix);
+    expect_status({name, ": DELETE"}, ST_OK, good);
+    occupancy[c] -= width;
+    occupancy[c_other] -= width_other;
+    expect_entry({name, ", after DELETE, entry placed by INSERT"}, home, width, empty);
+    expect_entry({name, ", after DELETE, four-way copy"}, copy, width_other, empty);
+    probe({name, ", after DELETE"}, 1, vrf, prefix, 0, -1);
+    check_occupancy({name, ", after DELETE"});
+`endif
+  endtask
+
+  // A route placed in a bank by INSERT and stored twice more in the
+  // overflow store by WRITE_SLOT. MODIFY must rewrite all three entries and
+  // DELETE must clear all three.
+  task automatic ovf_and_bank_case();
+    string name;
+    key_t key;
+    addr_t prefix, probe_addr;
+    int c, vrf, len, nh, nh_new;
+    int ovf[$];
+    word_t words[4], words_new[4], empty[4];
+    beat_t want[3], want_new[3], seen[3];
+    spot_t home;
+    bit found, good;
+
+    name = "MODIFY and DELETE of a route in a bank and twice in the overflow store";
+    c = 1;
+    vrf = 3;
+    nh = 6;
+    nh_new = 12;
+`ifdef WTN_REDUCED
+    len = 7;
+    prefix = v4_addr(8'h5A);
+    probe_addr = v4_addr(8'h5B);
+`else
+    len = 26;
+    prefix = v4_addr(32'h5A3C_1180);
+    probe_addr = v4_addr(32'h5A3C_11A5);
+`endif
+    fault_layout();
+    key = make_key(0, vrf, len, prefix);
+    if (tb_top_tests.h.model.class_of(0, len) != c || tb_top_tests.h.model.copies(0, len) != 1) begin
+      tb_top_tests.h.fail($sformatf("%s: /%0d is in class %0d with %0d copies, expected class %0d with 1",
+                                    name, len, tb_top_tests.h.model.class_of(0, len),
+                                    tb_top_tests.h.model.copies(0, len), c));
+      return;
+    end
+    entry_words(c, key, nh, words);
+    entry_words(c, key, nh_new, words_new);
+    foreach (empty[k]) empty[k] = '0;
+    ovf_beats(0, vrf, len, prefix, nh, want);
+    ovf_beats(0, vrf, len, prefix, nh_new, want_new);
+    expect_ovf_count({name, ", before INSERT"}, 0);
+
+    // Insert and find the bank entry
+    $display("[%0d] %s: %s next hop %0d in class %0d", tb_top_tests.h.cycle, name, key_str(key), nh,
+             c);
+    tb_top_tests.h.insert(0, vrf, len, prefix, nh);
+    expect_status({name, ": INSERT"}, ST_OK, good);
+    if (!good) return;
+    occupancy[c]++;
+    locate(c, key, words, home, found);
+    if (!found) return;
+    $display("[%0d] %s: INSERT placed the entry at %s", tb_top_tests.h.cycle, name, spot_str(home));
+    expect_ovf_count({name, ", after INSERT"}, 0);
+
+    // Two overflow entries of the same route
+    for (int i = 0; i < OVF_DEPTH && ovf.size() < 2; i++) begin
+      read_ovf(i, seen, good);
+      if (!good) return;
+      if (!seen[0][63]) ovf.push_back(i);
+    end
+    if (ovf.size() < 2) begin
+      tb_top_tests.h.fail($sformatf("%s: %0d free overflow entries, expected at least 2", name,
+                                    ovf.size()));
+      return;
+    end
+    foreach (ovf[i]) begin
+      tb_top_tests.h.send(slot_cmd(OP_WRITE_SLOT, 1, 0, ovf[i], 0, want, tb_top_tests.h.next_tag()));
+      expect_status($sformatf("%s: WRITE_SLOT of overflow entry %0d", name, ovf[i]), ST_OK, good);
+      read_ovf(ovf[i], seen, good);
+      show_ovf({name, ", after WRITE_SLOT"}, ovf[i], seen);
+      if (!ovf_match(seen, want))
+        tb_top_tests.h.fail($sformatf("%s: overflow entry %0d does not read back as written", name,
+                                      ovf[i]));
+    end
+    expect_ovf_count({name, ", after WRITE_SLOT"}, 2);
+    check_occupancy({name, ", after WRITE_SLOT"});
+    probe({name, ", after WRITE_SLOT"}, 0, vrf, probe_addr, len, nh);
+
+    // MODIFY rewrites all three
+    tb_top_tests.h.modify(0, vrf, len, prefix, nh_new);
+    expect_status({name, ": MODIFY"}, ST_OK, good);
+    expect_entry({name, ", after MODIFY, entry placed by INSERT"}, home, 1, words_new);
+    foreach (ovf[i]) begin
+      read_ovf(ovf[i], seen, good);
+      show_ovf({name, ", after MODIFY"}, ovf[i], seen);
+      if (!ovf_match(seen, want_new))
+        tb_top_tests.h.fail($sformatf("%s: overflow entry %0d reads valid %0d next hop %0d after MODIFY, expected valid next hop %0d",
+                                      name, ovf[i], seen[0][63], seen[0][NH_BITS-1:0], nh_new));
+    end
+    expect_ovf_count({name, ", after MODIFY"}, 2);
+    probe({name, ", after MODIFY"}, 0, vrf, probe_addr, len, nh_new);
+    check_occupancy({name, ", after MODIFY"});
+
+    // DELETE clears all three
+    tb_top_tests.h.delete_route(0, vrf, len, prefix);
+    expect_status({name, ": DELETE"}, ST_OK, good);
+    occupancy[c]--;
+    expect_entry({name, ", after DELETE, entry placed by INSERT"}, home, 1, empty);
+    foreach (ovf[i]) begin
+      read_ovf(ovf[i], seen, good);
+      show_ovf({name, ", after DELETE"}, ovf[i], seen);
+      if (seen[0][63])
+        tb_top_tests.h.fail($sformatf("%s: overflow entry %0d still valid after DELETE", name,
+                                      ovf[i]));
+    end
+    expect_ovf_count({name, ", after DELETE"}, 0);
+    probe({name, ", after DELETE"}, 0, vrf, probe_addr, 0, -1);
+    check_occupancy({name, ", after DELETE"});
+  endtask
+
   initial if ($test$plusargs("top_copy_faults")) begin
     string which;
     which = "";
@@ -866,7 +1208,11 @@ module top_copies;
     tb_top_tests.h.search_rate = 0;
     tb_top_tests.h.start();
     case (which)
-      "exists_lost": exists_lost_case();
+      "exists_lost": exists_case(0);
+      "exists_poison": exists_case(1);
+      "other_class_exists": other_class_exists_case();
+      "other_class_v6": other_class_v6_case();
+      "ovf_and_bank": ovf_and_bank_case();
       "ovf_twice_modify": ovf_twice_case(0);
       "ovf_twice_delete": ovf_twice_case(1);
       "other_class_modify": other_class_case(0);
