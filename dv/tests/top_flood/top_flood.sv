@@ -22,16 +22,23 @@ module top_flood;
   // Command bounds, from the beat with tlast to the completion, and the
   // longest wait of a default-table access
 `ifdef WTN_REDUCED
-  localparam int INSERT_PER_COPY = 1310;
+  localparam int INSERT_SINGLE = 1342;
+  localparam int INSERT_PER_COPY = 1326;
+  localparam int INSERT_PER_CHECK = 495;
   localparam int UPDATE_PER_COPY = 760;
   localparam int DEF_ACCESS_WAIT = 783;
 `else
-  localparam int INSERT_PER_COPY = 10142;
+  localparam int INSERT_SINGLE = 10174;
+  localparam int INSERT_PER_COPY = 10158;
+  localparam int INSERT_PER_CHECK = 4911;
   localparam int UPDATE_PER_COPY = 4728;
   localparam int DEF_ACCESS_WAIT = 5199;
 `endif
   localparam int INSERT_FIXED = 32;
   localparam int UPDATE_FIXED = 48;
+
+  // Copies read in one transaction of an INSERT's check phase
+  localparam int CHECK_GROUP = 8;
 
   // The access takes one maintenance cycle after its wait, and busy falls
   // once its read response is in, seven cycles later
@@ -239,11 +246,16 @@ module top_flood;
     end else reflip_queue[flips[id].bank].push_back(id);
   endfunction
 
-  // A route in the overflow store or the default table counts as one copy
+  // An expanded route keeps its copy count when a copy finds no room and it
+  // goes to the overflow store. A route of no class, one of more than 256
+  // copies and a /0 count as one copy, and model.copies gives 0 for them.
   function automatic int cmd_bound(int op, int copies);
     int n;
     n = copies > 0 ? copies : 1;
-    if (op == OP_INSERT) return INSERT_PER_COPY * n + INSERT_FIXED;
+    if (op == OP_INSERT && n == 1) return INSERT_SINGLE;
+    if (op == OP_INSERT)
+      return INSERT_PER_COPY * n + INSERT_PER_CHECK * ((n + CHECK_GROUP - 1) / CHECK_GROUP) +
+          INSERT_FIXED;
     return UPDATE_PER_COPY * n + UPDATE_FIXED;
   endfunction
 
