@@ -12,7 +12,9 @@ from a review of the stuck-slot rule that fixes R20. R21 is a fault of the
 gate-level simulation and R22 one of the layout constraints, shown by make
 gatesim and make pnr. R29 is a fault of the stuck-slot rule with a bit that
 flips again long after its repair. R30 and R31 are faults of the RTL and R32
-one of the layout constraints, from a review of the sign-off. R23 to R28
+one of the layout constraints, from a review of the sign-off. R33 to R35 are
+faults of the route commands and R36 one of the command bounds, from a review
+of the rule that DELETE and MODIFY reach every copy. R23 to R28
 belong to ACL classification, below. Each row gives the failing case, its
 severity, the fix now in the specification, and the test or run that covers
 it.
@@ -90,14 +92,15 @@ R7        A /22 with four copies is committed; inserting it again  high     copy
           raises the pending register before the EXISTS check,              raised only when the insert goes ahead, in    engines
           so searches of the committed route miss it until the              the same transaction
           register drops.
-R8        Copy 0 of a resident /22 is lost to a double-bit error.  medium   a later copy that finds an exact match takes  engines (late_exists)
-          Inserting the /22 again finds no match at copy 0 and              out the copies placed so far and completes
-          places copies 1 to 3 a second time; a later rollback              EXISTS
+R8        Copy 0 of a resident /22 is lost to a double-bit error.  medium   every copy is read before anything is         engines (late_exists,
+          Inserting the /22 again finds no match at copy 0 and              written, and a find ends the insert EXISTS    lost_copies),
+          places copies 1 to 3 a second time; a later rollback              (see R35)                                     top_copies_exists_poison
           can remove the old copies too.
-R9        A 256-copy route whose last copy fails after every       medium  the bound is stated as 20n per route.          engines (slots per
-          earlier copy walked 8 deep needs 20n - 7 slots, above            Rollback, delete and modify run one copy per   copy), top_walk_exists
-          the stated 19n + 1, and a rollback in one transaction            transaction, so no transaction passes 19
-          would hold the grant past the repair bound.                      slots
+R9        A 256-copy route whose last copy fails after every       medium   the bound is stated as 20n per route, plus    engines (slots per
+          earlier copy walked 8 deep needs 20n - 7 slots, above             n reads for the check of a multi-copy route.  copy), top_walk_exists
+          the stated 19n + 1, and a rollback in one transaction             Rollback, delete and modify run one copy per
+          would hold the grant past the repair bound.                       transaction, so no transaction passes 19
+                                                                            slots
 R10       An uncorrectable way with its valid bit clear could be   low      a position with an uncorrectable way is       engines (error_rows),
           taken as free, so an insert would re-encode a poisoned            neither free nor a victim                     top_walk_ecc
           slot.
@@ -177,6 +180,26 @@ R32       make pnr timed every unit port with a maximum delay of  medium   bound
           all, and no output hold check could fail.                        wire and glue, by port class; outputs hold
                                                                            25 ps past the edge and inputs are taken to
                                                                            hold that long
+R33       A route in VRF 1 is inserted and lands in the overflow  medium   OVF_UPDATE rewrites or empties every valid    top_copies_ovf_twice_*,
+          store; WRITE_SLOT copies it into a second overflow               overflow entry that matches the route         top_copies_ovf_and_bank,
+          entry. MODIFY rewrote only the lowest matching entry,            exactly, in one operation, and the count      ovf, engines
+          and after DELETE the other stayed valid, OVF_COUNT               drops by the number emptied
+          read 1 and searches hit the deleted route.
+R34       Two IPv4 classes on different banks. WRITE_SLOT stores  medium   a copy is an exact match at a copy address's  top_copies_other_class_*,
+          the entry that the other class would hold for a /24              row in any bank of an enabled class of the    engines
+          in that class's bank, where searches hit it. MODIFY              family, so DELETE and MODIFY read and write
+          and DELETE read only the banks of the route's own                every such bank, and INSERT counts it as
+          class and left it.                                               present
+R35       A two-copy route whose copy 0 WRITE_SLOT has            high     every copy is read, eight to a transaction,   top_copies_exists_lost,
+          emptied, or a double-bit error has made unmatchable,             before the pending register is raised, and    top_copies_exists_poison,
+          is inserted again. The pending register rose after               a find ends the insert EXISTS with nothing    engines
+          copy 0's check, so the resident copy 1 was hidden                written
+          from about 90 searches while the insert rolled back
+          and ended EXISTS.
+R36       An expanded route that a copy's failure sent to the     low      the bound counts such a route as its number   top_flood (bound per
+          overflow store is modified. DELETE and MODIFY still              of copies; n = 1 only for a route no class    command)
+          read every copy's rows, 4,364 cycles at the reduced              covers, that needs more than 256 copies, or
+          size against the 808 stated with n = 1.                          that goes to the default table
 ========= ======================================================= ======== ============================================= ======================
 
 ACL classification

@@ -179,10 +179,11 @@ Weaknesses
   class, so no test reaches it.
 - The FLUSH_ACL arms of wtn_slot_pipe's ACL flush register are not reached by
   any test, because no agent issues the flush yet.
-- An insert of n copies costs at least 2n + 2 maintenance cycles and at most
-  20n, because the pending register is set and cleared and a copy may walk.
-  Under an unbroken flood of repairs a 256-copy INSERT may take up to 2.6
-  million cycles (8 ms) by its stated bound.
+- An insert of n > 1 copies costs at least 3n + 2 maintenance cycles and at
+  most 21n, because every copy is read before the pending register is set,
+  the register is set and cleared, and a copy may walk. Under an unbroken
+  flood of repairs a 256-copy INSERT may take up to 2.8 million cycles
+  (8.6 ms) by its stated bound.
 - A stuck bit costs one repair only while its repair queue corrects fewer
   than two other slots before the next read of it, the next read comes within
   the stuck window (3,584 cycles are certain), and each repair queue lists at
@@ -215,18 +216,20 @@ Weaknesses
 - The engines testbench and the walk cases are compiled at -O0, because
   Verilator turns their directed cases into one coroutine that gcc takes most
   of half an hour to compile with optimization.
-- The command bounds take n as 1 for a route held in the overflow store, but
-  DELETE and MODIFY of an expanded route that spilled there still step
-  through all 2^(P - L) copies with a READ_KEY and a NOP each, so under
-  saturating searches a /16 in a class with P = 24 can take about 8,192
-  cycles against the stated 4,776. This was found by reading the RTL and
-  has not been run.
 - Route commands compare the whole stored tag, but searches compare only
   the first max(L, B) - SET_BITS bits of it. An entry that WRITE_SLOT stores
   with nonzero tag bits beyond its length is hit by searches and reached by
   no DELETE, MODIFY or exists check. The interface specification has no
   route counterpart of the ACL rule that commands find a stored rule only
   when it equals what ACL_INSERT would store.
-- An INSERT that ends EXISTS after its copy 0 walked leaves the moved
-  entries in their new rows, which READ_SLOT can see, while the
-  specification says for EXISTS that nothing was changed.
+- The late-exists roll-back of the insert engine, kept for a copy that turns
+  up after the check of every copy, leaves the entries that earlier copies'
+  walks moved in their new rows and then completes EXISTS, while the
+  specification says for EXISTS that nothing was changed. No other agent
+  writes a route entry while an insert runs, so no top-level test reaches
+  it. The engine bench reaches the roll-back by changing a row between the
+  check and the placement.
+- DELETE and MODIFY do not reach an entry that WRITE_SLOT stores at a row
+  that no copy address of the route gives, in a bank whose class has a
+  longer P than the route's length and its own class's P (interface
+  specification, Command semantics). Searches may still match it.

@@ -47,13 +47,13 @@ FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
 - Insert, delete, modify, read-slot, write-slot and flush-VRF on s_cmd,
   completed in order on m_cpl with every status code of the specification.
   Short routes are expanded in the shortest class and stay hidden behind the
-  pending register until every copy is placed. FLUSH_VRF sends any way that
+  pending register until every copy is placed. An INSERT reads every copy
+  before it raises that register, so a route already present stays visible
+  while the INSERT completes EXISTS. DELETE and MODIFY reach every copy, also
+  those that WRITE_SLOT has stored beside an entry, in a bank of another class
+  of the family or twice in the overflow store. FLUSH_VRF sends any way that
   reads back wrong to the fault queue, so it ends within its bound under any
-  fault. DELETE and MODIFY reach every copy in the route's own row, in the
-  other banks of its class and in the overflow store, but not a second
-  overflow entry or a copy in a bank of another class that WRITE_SLOT has
-  stored, and an INSERT of a route whose copy 0 is gone hides the route
-  from searches while it runs (see the known issues).
+  fault.
 - When every candidate row of a copy is full, the insert moves resident entries
   to their rows in other banks, up to 8 moves deep, through the inverse skew.
   Each bank mixes the folded VRF and fixed tag through its own matrix, so the
