@@ -807,7 +807,7 @@ class, BANK_OWNER of every bank, every COUNTER             test writes them as i
                                                            (seen in top_walk_chain)
 each condition of the enable check alone         top       top_cover_status, top_mgmt (overlap and
 failing it (11)                                            a bank of a disabled class)
-reset in every step of ``wtn_ins`` (12) and of   ins       top_cover_reset
+reset in every step of ``wtn_ins`` (13) and of   ins       top_cover_reset
 its sequencer (6), and in the walk (a response
 in its pipeline, victims held while it
 searches, victims held while it writes)
@@ -820,7 +820,9 @@ reset in every state of ``wtn_ecc`` (6)          ecc       top_cover_reset
 The points in the unit checkers (a bank write after a read of its set,
 back-to-back bank reads, a forced maintenance cycle, a long grant wait, a
 spent repair turn, the repair agent held, a full result credit, a checked
-move and a checked occupancy) are hit by most reduced top-level tests.
+move and a checked occupancy) are hit by most reduced top-level tests. The
+overflow checker's point, one OVF_UPDATE emptying two entries, is hit by
+ovf_reduced and top_copies_ovf_twice_delete_reduced.
 
 Coverage
 --------

@@ -480,6 +480,7 @@ module wtn_cover_ins_chk #(
   localparam [3:0] STEP_ROLLED = 4'd9;
   localparam [3:0] STEP_SPILL = 4'd10;
   localparam [3:0] STEP_FINISH = 4'd11;
+  localparam [3:0] STEP_CHECK = 4'd13;
 
   localparam [2:0] SEQ_IDLE = 3'd0;
   localparam [2:0] SEQ_DECODE = 3'd1;
@@ -615,6 +616,7 @@ module wtn_cover_ins_chk #(
   `WTN_RESET(c_reset_ins_rolled, step_reg == STEP_ROLLED)
   `WTN_RESET(c_reset_ins_spill, step_reg == STEP_SPILL)
   `WTN_RESET(c_reset_ins_finish, step_reg == STEP_FINISH && seq_state != SEQ_IDLE)
+  `WTN_RESET(c_reset_ins_check, step_reg == STEP_CHECK)
   `WTN_RESET(c_reset_ins_seq_idle, seq_state == SEQ_IDLE)
   `WTN_RESET(c_reset_ins_seq_decode, seq_state == SEQ_DECODE)
   `WTN_RESET(c_reset_ins_seq_step, seq_state == SEQ_STEP)
