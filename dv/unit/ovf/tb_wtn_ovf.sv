@@ -222,6 +222,30 @@ module tb_wtn_ovf #(
     predict(exp);
   endtask
 
+  // A search or key read of a resident entry, so that a reset right after it
+  // catches a hit in the pipeline
+  task automatic resident_slot(output expect_t exp, input bit search);
+    int start = $urandom % OVF_DEPTH;
+    int key = -1;
+    for (int i = 0; i < OVF_DEPTH && key < 0; i++)
+      if (m_valid[(start+i)%OVF_DEPTH]) key = (start + i) % OVF_DEPTH;
+    if (key < 0) $fatal(1, "TEST FAILED: no resident entry before the mid-traffic reset");
+    exp.valid = 1'b1;
+    exp.search = search;
+    exp.op = MOP_READ_KEY;
+    s3_valid = 1'b1;
+    s3_search = search;
+    s3_op = MOP_READ_KEY;
+    s3_family = m_family[key];
+    s3_vrf = m_vrf[key];
+    s3_len = LEN_BITS'(m_len[key]);
+    s3_addr = m_prefix[key];
+    s3_nh = NH_BITS'($urandom);
+    s3_evalid = 1'b0;
+    s3_idx = OVF_IDX_BITS'($urandom % OVF_DEPTH);
+    predict(exp);
+  endtask
+
   // Expected result of the slot driven now, from the state it sees, then its
   // write applied to the model
   task automatic predict(inout expect_t exp);
@@ -431,8 +455,10 @@ module tb_wtn_ovf #(
         end
       end
 
-      // The second quarter fills the store
-      random_slot(exp, v >= VECTORS / 4 && v < VECTORS / 2);
+      // The second quarter fills the store, and the slots just before the
+      // reset hit resident entries
+      if (v == VECTORS / 2 - 2 || v == VECTORS / 2 - 1) resident_slot(exp, v == VECTORS / 2 - 2);
+      else random_slot(exp, v >= VECTORS / 4 && v < VECTORS / 2);
       if (v >= VECTORS) begin
         exp.valid = 1'b0;
         s3_valid  = 1'b0;
