@@ -9,64 +9,12 @@ the make target that shows it.
 Failing tests
 -------------
 
-A test or proof named in the first column still runs in its make target. The
-tallies of ``make test``, ``make regress``, ``make formal`` and
-``make coverage`` count it apart, so it does not fail CI, and they say so
-when it passes again. A name in the first column that is no test or proof
-fails ``make test`` and ``make formal``.
-
-===================================== ===================================================
-Test                                  Reason
-===================================== ===================================================
-top_copies_exists_lost_reduced        An INSERT of a two-copy route whose copy 0
-                                      WRITE_SLOT has emptied completes EXISTS, but 90
-                                      searches in a row of the copy left miss while it
-                                      runs. The exists check of the later copies comes
-                                      after the pending register is raised, and the
-                                      pending register hides the route.
-top_copies_exists_lost                The same at full size, a /16 in a class with
-                                      P = 17 (``make regress`` only).
-top_copies_ovf_twice_modify_reduced   MODIFY of a route that the overflow store holds
-                                      twice rewrites only the lowest matching entry, so
-                                      the other keeps its old next hop.
-top_copies_ovf_twice_modify           The same at full size, a /12 (``make regress``
-                                      only).
-top_copies_ovf_twice_delete_reduced   DELETE of a route that the overflow store holds
-                                      twice clears only the lowest matching entry, so
-                                      OVF_COUNT reads 1 and searches still hit it.
-top_copies_ovf_twice_delete           The same at full size, a /12 (``make regress``
-                                      only).
-top_copies_other_class_modify_reduced MODIFY leaves the old next hop in a copy that
-                                      WRITE_SLOT stored in a bank of another class of the
-                                      same family and entry width, and searches return
-                                      it. DELETE and MODIFY reach only the banks of the
-                                      route's own class.
-top_copies_other_class_modify         The same at full size, a /26 (``make regress``
-                                      only).
-top_copies_other_class_delete_reduced DELETE leaves such a copy, and searches still hit
-                                      the route.
-top_copies_other_class_delete         The same at full size, a /26 (``make regress``
-                                      only).
-top_copies_exists_poison_reduced      The exists_lost failure with copy 0 unreadable
-                                      (a double-bit error) instead of empty. The
-                                      INSERT completes EXISTS, but 90 searches in a row
-                                      of copy 1 miss while it runs.
-top_copies_exists_poison              The same at full size (``make regress`` only).
-top_copies_other_class_exists_reduced INSERT of a route whose only copy sits in a bank
-                                      of the other IPv4 class completes OK and places
-                                      a second entry in its own class, where EXISTS is
-                                      expected. The exists check reads only the banks
-                                      of the route's own class.
-top_copies_other_class_exists         The same at full size, a /26 (``make regress``
-                                      only).
-top_copies_ovf_and_bank_reduced       MODIFY of a route held in a bank and twice in
-                                      the overflow store rewrites the bank entry and
-                                      only the lowest overflow entry. DELETE leaves the
-                                      other overflow entry valid, so OVF_COUNT reads 1
-                                      and searches still hit the old next hop.
-top_copies_ovf_and_bank               The same at full size, a /26 (``make regress``
-                                      only).
-===================================== ===================================================
+No test or proof fails at present. A failing one would be listed here in a
+table whose first column names it. The tallies of ``make test``,
+``make regress``, ``make formal`` and ``make coverage`` count a listed test
+or proof apart, so it does not fail CI, and they say so when it passes
+again. A listed name that is no test or proof fails ``make test`` and
+``make formal``.
 
 Features not yet built
 ----------------------

@@ -569,16 +569,15 @@ module wtn_leak_chk #(
       ovf_entry[index].addr = op3[MQ_ADDR_LSB+:ADDR_BITS];
       if (ovf_valid[index]) count_ovf(ovf_key(index), 1);
     end
+    // The key leaves out the index field, so the whole prefix is compared
     if (maint3 && s3_op == MOP_OVF_UPDATE && !op3[MQ_EVALID_LSB]) begin
-      automatic key_t update_key = make_key(
-          op3[MQ_FAMILY_LSB],
-          op3[MQ_VRF_LSB+:VRF_BITS],
-          int'(op3[MQ_LEN_LSB+:LEN_BITS]),
-          op3[MQ_ADDR_LSB+:ADDR_BITS]
-      );
+      automatic int length = int'(op3[MQ_LEN_LSB+:LEN_BITS]);
       for (int index = 0; index < OVF_DEPTH; index++) begin
-        if (ovf_valid[index] && ovf_key(index) == update_key) begin
-          count_ovf(update_key, -1);
+        if (ovf_valid[index] && ovf_entry[index].family == op3[MQ_FAMILY_LSB] &&
+            ovf_entry[index].vrf == op3[MQ_VRF_LSB+:VRF_BITS] &&
+            ovf_entry[index].length == length &&
+            ((ovf_entry[index].addr ^ op3[MQ_ADDR_LSB+:ADDR_BITS]) & length_mask(length)) == '0) begin
+          count_ovf(ovf_key(index), -1);
           ovf_valid[index] = 1'b0;
         end
       end
