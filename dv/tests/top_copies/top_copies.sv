@@ -906,6 +906,16 @@ module top_copies;
   // stored by WRITE_SLOT in a class 0 bank at the set that class 0's index
   // field and skew give. INSERT of the route must find that copy and
   // complete EXISTS with nothing changed.
+  // The IPv4 layout must give the route one copy in class c
+  function automatic bit single_copy_in(string name, int c, int len);
+    if (tb_top_tests.h.model.class_of(0, len) == c && tb_top_tests.h.model.copies(0, len) == 1)
+      return 1;
+    tb_top_tests.h.fail($sformatf("%s: /%0d is in class %0d with %0d copies, expected class %0d with 1",
+                                  name, len, tb_top_tests.h.model.class_of(0, len),
+                                  tb_top_tests.h.model.copies(0, len), c));
+    return 0;
+  endfunction
+
   task automatic other_class_exists_case();
     string name;
     key_t key;
@@ -933,12 +943,7 @@ module top_copies;
 `endif
     fault_layout();
     key = make_key(0, vrf, len, prefix);
-    if (tb_top_tests.h.model.class_of(0, len) != c || tb_top_tests.h.model.copies(0, len) != 1) begin
-      tb_top_tests.h.fail($sformatf("%s: /%0d is in class %0d with %0d copies, expected class %0d with 1",
-                                    name, len, tb_top_tests.h.model.class_of(0, len),
-                                    tb_top_tests.h.model.copies(0, len), c));
-      return;
-    end
+    if (!single_copy_in(name, c, len)) return;
 
     // The entry in the format of the bank's own class, and the one the
     // route's own class would store
@@ -1119,12 +1124,7 @@ module top_copies;
 `endif
     fault_layout();
     key = make_key(0, vrf, len, prefix);
-    if (tb_top_tests.h.model.class_of(0, len) != c || tb_top_tests.h.model.copies(0, len) != 1) begin
-      tb_top_tests.h.fail($sformatf("%s: /%0d is in class %0d with %0d copies, expected class %0d with 1",
-                                    name, len, tb_top_tests.h.model.class_of(0, len),
-                                    tb_top_tests.h.model.copies(0, len), c));
-      return;
-    end
+    if (!single_copy_in(name, c, len)) return;
     entry_words(c, key, nh, words);
     entry_words(c, key, nh_new, words_new);
     foreach (empty[k]) empty[k] = '0;
