@@ -57,7 +57,7 @@ DR7       Commands keep s_cmd full and the scrubber never gets a  medium   scrub
                                                                            is measured with the scrubber at its reset    top_hard_churn_reduced
                                                                            rate                                          (scrub pace)
 DR8       make pnr at two banks of 512 sets keeps the 128-entry    medium   the pnr size also reduces OVF_DEPTH to 16.    make synth-pnr,
-          overflow store, past 40,000 cells.                                At 167,686 cells (make synth-pnr) it is       make synth-units-pnr,
+          overflow store, past 40,000 cells.                                At 166,652 cells (make synth-pnr) it is       make synth-units-pnr,
                                                                             still past 40,000, so make pnr lays out each  make pnr (units),
                                                                             unit at the pnr size from the one config and  make gatesim
                                                                             SDC, and the whole netlist is simulated at

@@ -21,7 +21,7 @@ pnr      NUM_BANKS 2, SET_BITS 9, VRF_BITS 9, OVF_DEPTH 16,      ``make pnr`` an
 The pnr size takes 512 VRFs because the sweep and scrub address the default
 table by set number, so a VRF must fit in a set index.
 
-At the pnr size the whole design synthesizes to 167,686 cells (``make
+At the pnr size the whole design synthesizes to 166,652 cells (``make
 synth-pnr``, see Results), over four times the 40,000 cells past which the
 flow may take a block unit by unit. So ``make pnr`` lays out each of the
 thirteen units of ``wtn_top`` alone, and the SDC gives every unit port a
@@ -357,15 +357,15 @@ Run                                  Measured                                   
 full size, whole, before placement   657,188 cells, 885,014.7 um2, 544 macros,    ``make synth``
                                      worst setup slack +634.1 ps at WC, TNS 0,
                                      58 minutes at a peak of 7.6 GB on two cores
-pnr size, whole, before placement    167,686 cells, 37,674.2 um2, 24 macros,      ``make synth-pnr``
-                                     worst setup slack +390.9 ps at WC
+pnr size, whole, before placement    166,652 cells, 37,593.1 um2, 24 macros,      ``make synth-pnr``
+                                     worst setup slack +488.2 ps at WC
                                      (``s_search_valid`` to
-                                     ``s_search_ready``), TNS 0, 8 minutes at
-                                     a peak of 1.5 GB
+                                     ``s_search_ready``), TNS 0, 16 minutes at
+                                     a peak of 1.5 GB beside three layouts
 gate_rtl                             passes, 3,135 searches, 2,321 hits, 799      ``make gatesim``
                                      misses, 0 errors
 gate_smoke on the pnr-size netlist   passes, 3,135 searches, 2,321 hits, 799      ``make gatesim``
-                                     misses, 0 errors, 387 s to build the model
+                                     misses, 0 errors, 620 s to build the model
                                      and run
 gate_reset on the pnr-size netlist   passes, every control output known 4 cycles  ``make gatesim``
                                      after reset from unknown state,

@@ -873,31 +873,27 @@ files hold only continuous assignments, generate blocks and instances, on
 which Verilator places no line or branch point, so each is excluded whole.
 
 The figures below were taken by ``make test COVERAGE=1`` and ``make coverage
-COVERAGE_REUSE=1`` in the last ``.ci/run``, on seed 1 over the 86 runs of
-``make test`` at both configurations (five of them the failing copy cases of
-the known issues, which end normally and leave their data, and the two runs of the ACL model's
+COVERAGE_REUSE=1`` in the last ``.ci/run``, on seed 1 over the 89 runs of
+``make test`` at both configurations (the two runs of the ACL model's
 self-test reach no RTL). Every unit not in the table reached 100% of its lines
 and branches. The SECDED encoder, the skew and the ACL set function have no
 points left after the exclusions, and ``wtn_cmp_entry``, ``wtn_ovf_level``,
 ``wtn_popcount``, ``wtn_acl_mask``, ``wtn_acl_match``, ``wtn_acl_range``,
 ``wtn_cmp_acl``, ``wtn_prefix_care`` and ``wtn_prio_level`` have no points at
-all. All 226 cover points were hit.
+all. All 228 cover points were hit.
 
 =============== =============== ================ =====================================
 Unit            Lines           Branches         Unreached
 =============== =============== ================ =====================================
-wtn_del         392/396 (99.0%) 118/119 (99.2%)  the overflow write after a key-row
-                                                 write, for a copy held both in a
-                                                 row and in the overflow store
 wtn_ecc         281/284 (98.9%) 83/86 (96.5%)    the lost-fault count saturating, an
                                                  init-sweep request waiting for its
                                                  grant, a bank-row response that is
                                                  not OK
-wtn_ins         292/292 (100%)  93/94 (98.9%)    the walk step writing its final row
+wtn_ins         329/329 (100%)  102/103 (99.0%)  the walk step writing its final row
 wtn_slot_pipe   205/207 (99.0%) 37/39 (94.9%)    the FLUSH_ACL arms of the ACL flush
                                                  register, which no agent issues yet
-total           3085/3094       1110/1117
-                (99.7%)         (99.4%)
+total           3123/3128       1118/1124
+                (99.8%)         (99.5%)
 =============== =============== ================ =====================================
 
 Running
