@@ -56,6 +56,18 @@ Sign-off
   block, timed with its real clock tree, can show that the units meet
   together. That has not been done.
 
+- wtn_ins has not been laid out on this RTL. Its insert engine now reads
+  every copy of a route before it raises the pending register, and its
+  response port lost the overflow exact-match index. Two layouts of it were
+  stopped by the machine running out of memory in detailed routing, beside
+  other runs. Its row in the sign-off notes (section Results) is that of the
+  layout of the RTL before this change, which met every criterion with
+  +239.7 ps of setup and +25.5 ps of hold slack.
+- ``make synth`` at full size has not been run on this RTL. Its figures in
+  the README and the sign-off notes are those of the RTL before the change
+  above and the overflow and delete changes that came with it. ``make
+  synth-pnr``, ``make gatesim`` and ``make gate-equiv`` were run on this RTL.
+
 Departures from the requirements
 --------------------------------
 
@@ -87,9 +99,12 @@ Departures from the requirements
   delete cleared, and searches then hit it without the error flag. The flush
   reports such a slot, but the testbench does not compare results read
   through it.
-- The last ``.ci/run`` took 32.2 minutes of wall time, a little past the
-  half hour that CI aims at. It was held to two cores beside a run of
-  ``make regress`` and one of ``make gate-equiv`` (verification plan,
+- The last ``.ci/run`` took 77.4 minutes of wall time and 120.8 CPU
+  minutes, past the half hour that CI aims at and past our limit of 100 CPU
+  minutes. It was held to two cores beside three layouts and ``make
+  gate-equiv``, at a load near 15 on 8 cores, where the run before the copy
+  rule took 32.2 minutes and 59.0 CPU minutes beside lighter work. A run on
+  a quiet machine has not been made on this RTL (verification plan,
   Continuous integration).
 
 Proof limits

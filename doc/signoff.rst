@@ -354,9 +354,9 @@ counts or the cycle at which ``s_search_ready`` rises.
 ==================================== ============================================ ====================
 Run                                  Measured                                     Make target
 ==================================== ============================================ ====================
-full size, whole, before placement   657,188 cells, 885,014.7 um2, 544 macros,    ``make synth``
-                                     worst setup slack +634.1 ps at WC, TNS 0,
-                                     58 minutes at a peak of 7.6 GB on two cores
+full size, whole, before placement,  657,188 cells, 885,014.7 um2, 544 macros,    ``make synth``
+RTL before the copy rule (not run     worst setup slack +634.1 ps at WC, TNS 0,
+on this RTL)                         58 minutes at a peak of 7.6 GB on two cores
 pnr size, whole, before placement    166,652 cells, 37,593.1 um2, 24 macros,      ``make synth-pnr``
                                      worst setup slack +488.2 ps at WC
                                      (``s_search_valid`` to
@@ -371,13 +371,18 @@ gate_reset on the pnr-size netlist   passes, every control output known 4 cycles
                                      after reset from unknown state,
                                      ``s_search_ready`` rises 516 cycles after
                                      reset (init sweep of 512 sets)
-pnr-size netlist against the RTL     equivalent, 28,228 flop pairs and 30,255     ``make gate-equiv``
+pnr-size netlist against the RTL     equivalent, 28,211 flop pairs and 30,238     ``make gate-equiv``
                                      miter outputs in 152 slices, every slice
-                                     proved, the longest in 840 s, 31 minutes
-                                     with GATE_TIMEOUT=1800 (a slice's limit)
+                                     proved. With GATE_TIMEOUT=1800 (a slice's
+                                     limit) 150 slices were proved, the
+                                     longest in 769 s, and two timed out beside
+                                     three layouts; those two were run again
+                                     with the same command and a limit of
+                                     5,400 s and proved in 1,254 s each
 ==================================== ============================================ ====================
 
-The worst paths of ``make synth`` at full size are below. The first two
+The worst paths of ``make synth`` at full size, on the RTL before the copy
+rule, are below. The first two
 cross the block's own ports, and the output delays there are those of the
 ready and data classes. The write row of wtn_slot_pipe fans out to the RAMs
 of all 16 banks, which gives its flop a long delay before buffering, and its
@@ -394,9 +399,20 @@ Worst paths, full size, before placement                        Slack (ps)
 ``s_cmd_tdata`` to the packet check of ``wtn_cmd``              +1,252.2
 =============================================================== ==========
 
-Every unit was laid out by ``make pnr-unit-<unit>`` on three cores, two at a
-time, and the thirteen were reported together by ``scripts/pnr_report.py``,
-which is what ``make pnr`` runs. Every unit meets every criterion. Slack is in
+Every unit was laid out by ``make pnr-unit-<unit>`` on three cores, and
+``scripts/pnr_report.py``, which is what ``make pnr`` runs, read the figures
+below. Every unit meets every criterion. wtn_ovf, wtn_del, wtn_csr and
+wtn_ecc, whose RTL or response port changed with the copy rule of the route
+commands, were laid out on this RTL, two or three at a time beside other
+runs, so their minutes are longer than a layout alone would take. wtn_cmp
+and wtn_key were laid out again on unchanged RTL beside them and gave the
+same slack, area and counts as before. wtn_sched, wtn_bank, wtn_cmd, wtn_arb,
+wtn_slot_pipe and wtn_acl_ovf keep the figures of their last layouts, since
+their sources are unchanged apart from ``wtn_defs.vh``, whose new operation
+code, new constant and shorter response layout they do not use. The wtn_ins
+row is that of the RTL before its check of every copy, because its layouts
+on this RTL were stopped by the machine running out of memory (see the known
+issues). Slack is in
 ps, area is that of the cells and macros, the minutes are the summed wall time
 of the flow's steps and the peak is the largest memory of any step. The hold
 repair of wtn_arb and wtn_bank aims 20 ps past zero (``syn/config.mk``),
@@ -412,12 +428,12 @@ wtn_bank      6,606.4     40.8        2,507       4           +944.7      +38.8 
 wtn_cmd       958.5       44.2        6,899       0           +590.6      +42.3       +732.4      +32.0       7,490       0           0           12.8        3,067
 wtn_arb       2,902.2     41.3        9,725       16          +393.0      +17.9       +745.4      +7.0        10,315      0           0           23.1        4,668
 wtn_slot_pipe 2,173.3     29.2        10,497      0           +587.3      +6.7        +842.7      +13.7       11,849      0           0           17.6        6,292
-wtn_ecc       1,768.3     41.6        13,429      0           +191.2      +58.7       +288.3      +33.4       14,182      0           0           19.5        4,941
-wtn_csr       2,285.3     25.4        18,412      0           +164.3      +57.2       +240.2      +35.3       18,889      0           0           34.1        7,470
-wtn_del       1,788.6     28.1        12,652      0           +568.8      +42.0       +710.6      +33.1       14,539      0           0           27.2        6,034
-wtn_key       2,332.7     42.3        19,237      0           +385.4      +12.2       +1,015.8    +18.6       20,804      0           0           36.3        6,505
-wtn_cmp       2,788.5     43.3        19,595      0           +498.1      +10.0       +1,016.6    +16.1       21,141      0           0           41.0        7,215
+wtn_ecc       1,770.3     41.6        13,440      0           +187.7      +56.0       +286.7      +33.4       14,186      0           0           59.1        4,952
+wtn_csr       2,283.7     25.4        18,410      0           +164.2      +55.3       +239.9      +35.1       18,889      0           0           82.9        7,340
+wtn_del       1,783.3     28.2        12,608      0           +610.4      +37.6       +707.5      +29.0       14,487      0           0           85.0        5,985
+wtn_key       2,332.7     42.3        19,237      0           +385.4      +12.2       +1,015.8    +18.6       20,804      0           0           95.9        6,780
+wtn_cmp       2,788.5     43.3        19,595      0           +498.1      +10.0       +1,016.6    +16.1       21,141      0           0           104.6       7,288
 wtn_ins       4,248.9     41.3        30,706      0           +239.7      +36.9       +603.7      +25.5       31,868      0           0           76.4        10,844
-wtn_ovf       3,109.7     41.1        19,981      0           +682.1      +49.2       +1,022.8    +20.7       19,989      0           0           50.2        8,392
+wtn_ovf       3,131.1     41.0        20,203      0           +664.9      +47.5       +1,024.7    +25.7       20,204      0           0           132.1       8,494
 wtn_acl_ovf   2,172.2     41.7        14,162      0           +861.5      +30.8       +1,024.9    +21.9       14,439      0           0           24.9        5,742
 ============= =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== ===========

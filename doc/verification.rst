@@ -926,7 +926,9 @@ top_flood_scrub, top_hard_churn and top_stuck. Each adds
 ``+verilator+seed+N`` after the test's own arguments, and Verilator takes the
 last seed it is given, so the runs share the builds of seed 1. A failure seen
 on one of these seeds is repeated with ``TESTS_ONLY=<test>_seedN``. All 18
-runs pass on this RTL.
+runs passed in the last ``make regress``, on the RTL before the route
+commands reached every copy of a route (commit c03afdc). ``make regress`` has
+not been run on this RTL.
 
 The make targets of this plan expect these tools on the path: Verilator 5.052
 or later with verilator_coverage, slang, Icarus Verilog 13, Yosys with read_slang,
@@ -946,25 +948,24 @@ It stops with a failure before the first step when a command it needs is
 still missing after apt-get, or when the Verilator on the path is older than
 5.052. Above its closing tally it repeats any known issue that passed.
 
-The last ``.ci/run`` of this tree was held to two cores, beside a run of
-``make regress`` and one of ``make gate-equiv``. It ended with 87 passed and
-0 failed (the 81 passing runs of ``make test`` and the six other steps), with
-the five failing copy cases of the known issues counted apart, and took 32.2
-minutes of wall time, a little past the half hour that CI aims at (see the
-known issues). Its steps took the CPU time below, as ``.ci/run`` prints it,
-and the 59.0 CPU minutes of the whole run are within our own limit of 100.
+The last ``.ci/run`` of this tree was held to two cores, beside three
+layouts and a run of ``make gate-equiv``, at a load near 15 on 8 cores. It
+ended with 95 passed and 0 failed (the 89 runs of ``make test`` and the six
+other steps) and took 77.4 minutes of wall time. Its steps took the CPU time
+below, as ``.ci/run`` prints it. The 120.8 CPU minutes of the whole run are
+past our own limit of 100 under that load (see the known issues).
 
 ========== ========================================
 Step       CPU minutes
 ========== ========================================
-lint       1.6
-elab       0.5
-budgets    0.4
-test       37.6 (86 runs)
+lint       4.2
+elab       1.4
+budgets    1.0
+test       76.0 (89 runs)
 coverage   0.0
-mutants    14.0 (35 rows)
-formal     4.8 (10 proofs)
-whole run  59.0 (user and system time of the run)
+mutants    28.2 (35 rows)
+formal     9.9 (10 proofs)
+whole run  120.8 (user and system time of the run)
 ========== ========================================
 
 
