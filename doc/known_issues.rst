@@ -67,6 +67,11 @@ Sign-off
   the README and the sign-off notes are those of the RTL before the change
   above and the overflow and delete changes that came with it. ``make
   synth-pnr``, ``make gatesim`` and ``make gate-equiv`` were run on this RTL.
+- ``make regress``, ``make churn``, ``make fill`` and ``make flood`` have not
+  been run on this RTL either. The README's figures of them come from the
+  RTL of commit c03afdc, before the route commands reached every copy of a
+  route. ``make test`` (and CI) runs the reduced and the CI-size cases of
+  these tests on this RTL.
 
 Departures from the requirements
 --------------------------------
