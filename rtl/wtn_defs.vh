@@ -66,6 +66,7 @@ localparam CLASS_BITS     = 3;
 localparam FAMILY_CLASSES = 4;
 localparam MAX_EXPAND_LOG = 8;
 localparam WALK_DEPTH     = 8;
+// Key reads to an insert check transaction, a power of two
 localparam CHECK_GROUP    = 8;
 localparam POISON_DEPTH   = 16;
 localparam FAULT_DEPTH    = 16;
@@ -161,21 +162,21 @@ localparam DEF_SYN_BITS   = DEF_CHECK_BITS - 1;
 
 // Maintenance operations (slot kinds other than a search)
 localparam MOP_BITS = 5;
-localparam [4:0] MOP_READ_KEY  = 5'd0;
-localparam [4:0] MOP_READ_SETS = 5'd1;
-localparam [4:0] MOP_WRITE_ROW = 5'd2;
-localparam [4:0] MOP_INIT_ROW  = 5'd3;
-localparam [4:0] MOP_OVF_WRITE = 5'd4;
-localparam [4:0] MOP_OVF_READ  = 5'd5;
-localparam [4:0] MOP_OVF_CLEAR = 5'd6;
-localparam [4:0] MOP_DEF_READ  = 5'd7;
-localparam [4:0] MOP_DEF_WRITE = 5'd8;
-localparam [4:0] MOP_FLUSH     = 5'd9;
-localparam [4:0] MOP_PENDING   = 5'd10;
-localparam [4:0] MOP_OVF_FLUSH = 5'd11;
-localparam [4:0] MOP_READ_MOVE = 5'd12;
+localparam [4:0] MOP_READ_KEY   = 5'd0;
+localparam [4:0] MOP_READ_SETS  = 5'd1;
+localparam [4:0] MOP_WRITE_ROW  = 5'd2;
+localparam [4:0] MOP_INIT_ROW   = 5'd3;
+localparam [4:0] MOP_OVF_WRITE  = 5'd4;
+localparam [4:0] MOP_OVF_READ   = 5'd5;
+localparam [4:0] MOP_OVF_CLEAR  = 5'd6;
+localparam [4:0] MOP_DEF_READ   = 5'd7;
+localparam [4:0] MOP_DEF_WRITE  = 5'd8;
+localparam [4:0] MOP_FLUSH      = 5'd9;
+localparam [4:0] MOP_PENDING    = 5'd10;
+localparam [4:0] MOP_OVF_FLUSH  = 5'd11;
+localparam [4:0] MOP_READ_MOVE  = 5'd12;
 localparam [4:0] MOP_OVF_UPDATE = 5'd13;
-localparam [4:0] MOP_NOP       = 5'd15;
+localparam [4:0] MOP_NOP        = 5'd15;
 
 // Maintenance agents, highest priority first
 localparam AGENT_BITS = 2;

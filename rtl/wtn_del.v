@@ -1,10 +1,10 @@
 // Delete, modify, slot access and VRF flush engine (maintenance agent 3)
 //
 // Delete and modify read the candidate rows of every copy of the route with
-// READ_KEY, in every bank of the route's family, and rewrite each row holding
-// an exact match, every matching entry of the row in its one write at the
-// width of its bank. Copy 0 ends with one OVF_UPDATE when the overflow store
-// holds the route, which reaches every overflow entry of it.
+// READ_KEY in every route bank of the family, and rewrite each row holding an
+// exact match in one write at that bank's entry width. Copy 0 ends with one
+// OVF_UPDATE if the overflow store holds the route, which changes every
+// overflow entry of it.
 // ACL_DELETE and ACL_MODIFY do the same with one ACL_KEY per bank holding the
 // rule, and one ACL_OVF_UPDATE when the ACL overflow store holds it. Slot reads
 // and writes go straight to one bank row or overflow entry. A flush raises the
@@ -266,7 +266,7 @@ module wtn_del #(
   /* verilator lint_off UNUSEDSIGNAL */
   // A copy may sit in any bank of the family at that bank's own width, so
   // only the copy count and the index end of the route's class are used. A
-  // route no class covers or that spills has one copy already.
+  // route no class covers, or one that spills, has a copy count of one.
   wire class_found;
   wire [1:0] class_kind;
   wire [NUM_BANKS-1:0] class_banks;
@@ -336,8 +336,7 @@ module wtn_del #(
       .bank_mask    (acl_banks)
   );
 
-  // Owned banks and their entry widths, for the flush sweep and for the
-  // copies of a route in the banks of its family
+  // Owned and family banks, entry widths
   reg [NUM_BANKS-1:0] owned;
   reg [NUM_BANKS-1:0] family_banks;
   reg [NUM_BANKS*2-1:0] bank_kinds;
@@ -347,7 +346,7 @@ module wtn_del #(
 
   always @* begin
     for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin
-      owner_word  = bank_owner[bank*BO_BITS+:BO_BITS];
+      owner_word = bank_owner[bank*BO_BITS+:BO_BITS];
       owner_class = class_cfg[owner_word[CLASS_BITS-1:0]*CC_BITS+:CC_BITS];
       owned[bank] = owner_word[BO_BITS-1] && !owner_word[BO_ACL_BIT] && owner_class[CC_VALID_BIT];
       family_banks[bank] = owned[bank] && (owner_word[CLASS_BITS-1] == family_reg);

@@ -5,11 +5,11 @@
 // full, the copy walks: resident entries are moved to their rows in other
 // banks of the class, up to WALK_DEPTH deep, and the writes go deepest first
 // so every route stays visible. A route of several copies first reads every
-// copy, CHECK_GROUP reads to a transaction, and completes EXISTS with nothing
-// written if any is found in a route bank of its family or the overflow store.
-// Only then is it hidden by the pending register from copy 0's placement
-// until its last copy is in, and it is taken out again and spilled to the
-// overflow store if a copy finds no room. An ACL rule takes one ACL_KEY read
+// copy, CHECK_GROUP reads to a transaction, and ends with EXISTS if any copy is
+// already in a route bank of its family or in the overflow store. Otherwise
+// the pending register hides it from the placement of copy 0 until its last
+// copy is in. If a copy finds no room, the copies placed so far are taken out
+// and the route is spilled to the overflow store. An ACL rule takes one ACL_KEY read
 // of its candidate sets and the ACL overflow store, then one whole-row write
 // into the lowest free set or one write into the ACL overflow store.
 // Not every common parameter or shared constant is used here
@@ -670,7 +670,7 @@ module wtn_ins #(
       end
 
       // Every copy is read before the pending register hides the route. A
-      // find after the last read of a transaction needs no closing NOP.
+      // copy found by the read that closed its transaction needs no closing NOP.
       STEP_CHECK: begin
         if (exists_reg) begin
           plan_op_valid = !mq_last_reg;
@@ -695,8 +695,9 @@ module wtn_ins #(
         if ((copy_reg == {COPY_BITS{1'b0}}) && exists_reg) begin
           plan_status = ST_EXISTS;
         end else if (exists_reg) begin
-          // A later copy turned up after the check phase. We take out the
-          // copies placed so far.
+          // Another agent's write (a WRITE_SLOT, say) can put a copy in
+          // between the check and this placement. We take out the copies
+          // placed so far.
           plan_late_exists = 1'b1;
           plan_step = STEP_ROLL_START;
         end else if (multi && !pending_reg) begin

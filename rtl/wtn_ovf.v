@@ -4,7 +4,7 @@
 // written at the end of cycle 3. An update rewrites or empties every entry
 // that matches its key exactly, so a route held twice changes in one slot.
 // Cycles 4 to 6 reduce the match vector to the longest match (lowest entry on
-// a tie) four entries at a time and find the exact-match flag and the first
+// a tie) four entries at a time, OR the exact-match flags and find the first
 // free entry. A slot's lengths and next hops are taken from the entries in its
 // cycle 4, which still hold its cycle-3 state because the earliest later write
 // lands at the end of that cycle.
@@ -191,10 +191,10 @@ module wtn_ovf #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      s4_valid_reg <= 1'b0;
+      s4_valid_reg  <= 1'b0;
       s4_remove_reg <= {OVF_DEPTH{1'b0}};
     end else begin
-      s4_valid_reg <= s3_valid;
+      s4_valid_reg  <= s3_valid;
       s4_remove_reg <= entry_remove;
     end
   end
@@ -244,7 +244,7 @@ module wtn_ovf #(
 
   assign count = count_reg;
 
-  // Cycle 4: first reduction level, exact and free search, entry read
+  // Cycle 4: first reduction level, exact flag, free search, entry read
   wire [LEVEL1-1:0] level1_hit;
   wire [LEVEL1*LEN_BITS-1:0] level1_len;
   wire [LEVEL1*NH_BITS-1:0] level1_nh;
