@@ -1,4 +1,4 @@
-// Update engine checker: handshake, command framing, transactions, walks, bounds and the insert check phase
+// Update engine checker
 module wtn_engine_chk #(
     parameter NUM_BANKS    = 16,
     parameter SET_BITS     = 12,
@@ -36,6 +36,7 @@ module wtn_engine_chk #(
 
   `include "wtn_defs.vh"
 
+  localparam INSERT_ENGINE = (WALKS != 0);
   localparam DONE_GAP = 4;
   localparam DEPTH_BITS = $clog2(WALK_DEPTH + 2);
   localparam COUNT_BITS = 5;
@@ -43,12 +44,12 @@ module wtn_engine_chk #(
   localparam QUIET_MAX = 4;
   localparam START_QUIET = 2;
   localparam WRITE_QUIET = 1;
-  localparam RESPONSE_QUIET = (WALKS != 0) ? 3 : 1;
-  localparam NEXT_OFFER = (WALKS != 0) ? 11 : 9;
-  localparam TXN_OPS = (WALKS != 0) ? COPY_SLOTS : 2 * NUM_BANKS + 1;
+  localparam RESPONSE_QUIET = INSERT_ENGINE ? 3 : 1;
+  localparam NEXT_OFFER = INSERT_ENGINE ? 11 : 9;
+  localparam TXN_OPS = INSERT_ENGINE ? COPY_SLOTS : 2 * NUM_BANKS + 1;
   localparam FAILED_OPS = WALK_DEPTH + 2;
   localparam PHASE_READS = WALK_DEPTH + 1;
-  localparam TXN_READS = (WALKS != 0) ? WALK_DEPTH + 1 : NUM_BANKS;
+  localparam TXN_READS = INSERT_ENGINE ? WALK_DEPTH + 1 : NUM_BANKS;
 
   input logic clk;
   input logic rst_n;
@@ -70,11 +71,12 @@ module wtn_engine_chk #(
 
   localparam COPY_COUNT_BITS = MAX_EXPAND_LOG + 1;
 
-  // Copies of a route by the class rules of the interface specification: the
-  // covering class with the lowest index expands only when no enabled class
-  // of the family starts shorter, to at most 2^MAX_EXPAND_LOG copies
+  // Copy count of a route. The covering class of lowest index expands it to
+  // 2^(P - len) copies only when no enabled class of the family starts
+  // shorter. A route that would need more than 2^MAX_EXPAND_LOG copies keeps one.
   function automatic logic [COPY_COUNT_BITS-1:0] route_copies(
-      input logic [NUM_CLASSES*CC_BITS-1:0] cfg, input logic family, input logic [LEN_BITS-1:0] len);
+      input logic [NUM_CLASSES*CC_BITS-1:0] cfg, input logic family,
+      input logic [LEN_BITS-1:0] len);
     logic [CC_BITS-1:0] word;
     int covering = -1;
     int index_end = 0;
@@ -83,9 +85,9 @@ module wtn_engine_chk #(
       word = cfg[(int'(family)*FAMILY_CLASSES+c)*CC_BITS+:CC_BITS];
       if (word[CC_VALID_BIT] && len != '0 && len >= word[CC_MIN_LSB+:LEN_BITS] &&
           len <= word[CC_MAX_LSB+:LEN_BITS]) begin
-        covering = c;
+        covering  = c;
         index_end = int'(word[CC_P_LSB+:LEN_BITS]);
-        min_len = int'(word[CC_MIN_LSB+:LEN_BITS]);
+        min_len   = int'(word[CC_MIN_LSB+:LEN_BITS]);
       end
     end
     if (covering < 0 || int'(len) >= index_end || index_end - int'(len) > MAX_EXPAND_LOG) return 1;
@@ -150,7 +152,7 @@ module wtn_engine_chk #(
   ));
   wire going_down = step_known && (phase_offset == offset + copy_step);
   wire phase_end = (key_issue || done_valid) && phase_open;
-  wire restart = key_issue && checking && phase_open && (offset == '0);
+  wire check_end = key_issue && checking && phase_open && (offset == '0);
   wire phase_first = (phase_offset == '0);
   wire quiet_now = busy && !mq_valid && !read_out && !done_valid;
   wire txn_first = issue && (txn_ops == '0);
@@ -187,6 +189,7 @@ module wtn_engine_chk #(
       checking <= 1'b0;
       check_reads <= '0;
       checked <= '0;
+      copies <= '0;
     end else begin
       quiet <= quiet_now ? quiet + 3'd1 : 3'd0;
       offer_held <= mq_valid && !mq_ready;
@@ -229,18 +232,18 @@ module wtn_engine_chk #(
         phase_down <= 1'b0;
       end else if (key_issue) begin
         phase_open   <= 1'b1;
-        phase_down   <= !restart && (phase_down || (phase_open && going_down));
+        phase_down   <= !check_end && (phase_down || (phase_open && going_down));
         phase_offset <= offset;
       end
 
       // Check phase of an insert: key reads up from copy 0, then copy 0
-      // again; any other operation but a closing NOP ends it
+      // again. Any other operation but a closing NOP ends it.
       if (start) begin
-        checking <= (WALKS != 0);
+        checking <= INSERT_ENGINE;
         check_reads <= '0;
         checked <= '0;
         copies <= (cmd_op == OP_INSERT) ? route_copies(class_cfg, cmd_family, cmd_len) : 1;
-      end else if (restart) begin
+      end else if (check_end) begin
         checking <= 1'b0;
         checked  <= check_reads;
       end else if (issue && checking) begin
@@ -386,12 +389,12 @@ module wtn_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) issue && is_read |-> txn_reads < TXN_READS);
 
   generate
-    if (WALKS != 0) begin : g_phase
+    if (INSERT_ENGINE) begin : g_phase
       // Insert copies: up one step per phase, then down one step per phase
       // after a failure, ending at copy 0
       a_copy_order :
       assert property (@(posedge clk) disable iff (!rst_n)
-          key_issue && phase_open && !restart |-> going_up || going_down);
+          key_issue && phase_open && !check_end |-> going_up || going_down);
 
       a_rollback_ends_at_copy0 :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -434,7 +437,8 @@ module wtn_engine_chk #(
 
       a_failed_nop :
       assert property (@(posedge clk) disable iff (!rst_n)
-          key_issue && phase_open && !phase_down && going_down && !restart |-> last_op == MOP_NOP);
+          key_issue && phase_open && !phase_down && going_down && !check_end |->
+          last_op == MOP_NOP);
 
       // A route of several copies is hidden only after a key read of every
       // copy, at most CHECK_GROUP of them to a transaction
@@ -453,7 +457,7 @@ module wtn_engine_chk #(
 
       a_phase_failed :
       assert property (@(posedge clk) disable iff (!rst_n)
-          key_issue && phase_open && !phase_down && going_down && !restart |->
+          key_issue && phase_open && !phase_down && going_down && !check_end |->
           phase_ops <= FAILED_OPS);
     end else begin : g_copy
       // Delete and modify: one transaction per copy, copy 0 first, each
@@ -479,7 +483,7 @@ module wtn_engine_chk #(
   endgenerate
 
   generate
-    if (WALKS != 0) begin : g_walk
+    if (INSERT_ENGINE) begin : g_walk
       a_copy_slots :
       assert property (@(posedge clk) disable iff (!rst_n) issue |-> ops < COPY_SLOTS);
 
