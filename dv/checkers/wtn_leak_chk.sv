@@ -569,14 +569,17 @@ module wtn_leak_chk #(
       ovf_entry[index].addr = op3[MQ_ADDR_LSB+:ADDR_BITS];
       if (ovf_valid[index]) count_ovf(ovf_key(index), 1);
     end
-    // The key leaves out the index field, so the whole prefix is compared
+
+    // An emptying OVF_UPDATE clears every entry of the prefix. ovf_key leaves
+    // out the index field, so the whole prefix is compared.
     if (maint3 && s3_op == MOP_OVF_UPDATE && !op3[MQ_EVALID_LSB]) begin
       automatic int length = int'(op3[MQ_LEN_LSB+:LEN_BITS]);
+      automatic logic [ADDR_BITS-1:0] mask = length_mask(length);
       for (int index = 0; index < OVF_DEPTH; index++) begin
         if (ovf_valid[index] && ovf_entry[index].family == op3[MQ_FAMILY_LSB] &&
             ovf_entry[index].vrf == op3[MQ_VRF_LSB+:VRF_BITS] &&
             ovf_entry[index].length == length &&
-            ((ovf_entry[index].addr ^ op3[MQ_ADDR_LSB+:ADDR_BITS]) & length_mask(length)) == '0) begin
+            ((ovf_entry[index].addr ^ op3[MQ_ADDR_LSB+:ADDR_BITS]) & mask) == '0) begin
           count_ovf(ovf_key(index), -1);
           ovf_valid[index] = 1'b0;
         end
