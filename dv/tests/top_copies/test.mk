@@ -32,7 +32,8 @@ top_copies_$(1)_reduced_ARGS  := +top_copy_faults +CASE=$(1) +KEEP_GOING
 endef
 
 $(foreach case,exists_lost ovf_twice_modify ovf_twice_delete other_class_modify \
-  other_class_delete exists_poison other_class_exists ovf_and_bank,\
+  other_class_delete exists_poison other_class_exists ovf_and_bank other_class_split_modify \
+  other_class_split_delete exists_group,\
   $(eval $(call copy_fault_test,$(case))))
 
 # A copy of the other IPv6 entry width needs four-way entries, which the

@@ -19,6 +19,10 @@ module top_copies;
   localparam int LEN_V4_BOTH = 28;
 `endif
 
+  // Copies of the check-group case, and how many of them are emptied
+  localparam int GROUP_COPIES = 16;
+  localparam int GROUP_GONE = 8;
+
   // Slot bits flipped to give an uncorrectable word
   localparam int POISON_LOW = 5;
   localparam int POISON_HIGH = 40;
@@ -494,6 +498,40 @@ module top_copies;
       end
     end
 
+  // Searches accepted while a command is in flight, between its first beat
+  // and its completion
+  int inflight_accepts;
+
+  initial if ($test$plusargs("top_copy_faults"))
+    forever begin
+      @(posedge tb_top_tests.h.clk);
+      if (feeding && tb_top_tests.h.model.pending.size() > 0 &&
+          tb_top_tests.h.s_search_valid && tb_top_tests.h.s_search_ready)
+        inflight_accepts++;
+    end
+
+  // Back-to-back searches of one address around a command. The harness
+  // checks every result against the model, which allows the table before
+  // or after the command in flight and nothing else.
+  task automatic feed_start(bit family, int vrf, addr_t addr);
+    feed_family = family;
+    feed_vrf = vrf;
+    feed_addr = addr;
+    inflight_accepts = 0;
+    feeding = 1;
+    repeat (20) @(posedge tb_top_tests.h.clk);
+  endtask
+
+  task automatic feed_stop(string when);
+    repeat (20) @(posedge tb_top_tests.h.clk);
+    feeding = 0;
+    tb_top_tests.h.wait_results();
+    $display("[%0d] %s: %0d searches accepted while the command ran", tb_top_tests.h.cycle, when,
+             inflight_accepts);
+    if (inflight_accepts == 0)
+      tb_top_tests.h.fail($sformatf("%s: no search was accepted while the command ran", when));
+  endtask
+
   // Overflow entry beats A, B and C of a route, as Slot and entry formats gives them
   function automatic void ovf_beats(bit family, int vrf, int len, addr_t prefix, int nh,
                                     output beat_t beats[3]);
@@ -645,17 +683,11 @@ module top_copies;
     tally_other = 0;
     tally_run = 0;
     tally_longest = 0;
-    feed_family = 0;
-    feed_vrf = vrf;
-    feed_addr = probe_addr;
     tallying = 1;
-    feeding = 1;
-    repeat (20) @(posedge tb_top_tests.h.clk);
+    feed_start(0, vrf, probe_addr);
     tb_top_tests.h.insert(0, vrf, len, prefix, nh_second);
     expect_status({name, ": second INSERT"}, ST_EXISTS, good);
-    repeat (20) @(posedge tb_top_tests.h.clk);
-    feeding = 0;
-    tb_top_tests.h.wait_results();
+    feed_stop({name, ", second INSERT"});
     tallying = 0;
     $display("[%0d] %s: second INSERT done, %0d searches of %s, %0d not hit /%0d nh %0d, longest run %0d",
              tb_top_tests.h.cycle, name, tally_results, addr_str(0, probe_addr), tally_other, len, nh,
@@ -773,8 +805,10 @@ module top_copies;
     probe({name, ", after WRITE_SLOT"}, 0, vrf, probe_addr, len, nh);
 
     if (!remove) begin
+      feed_start(0, vrf, probe_addr);
       tb_top_tests.h.modify(0, vrf, len, prefix, nh_new);
       expect_status({name, ": MODIFY"}, ST_OK, good);
+      feed_stop({name, ", MODIFY"});
       for (int i = 0; i < 2; i++) begin
         int index;
         index = i == 0 ? home : copy;
@@ -787,8 +821,10 @@ module top_copies;
       expect_ovf_count({name, ", after MODIFY"}, 2);
       probe({name, ", after MODIFY"}, 0, vrf, probe_addr, len, nh_new);
     end else begin
+      feed_start(0, vrf, probe_addr);
       tb_top_tests.h.delete_route(0, vrf, len, prefix);
       expect_status({name, ": DELETE"}, ST_OK, good);
+      feed_stop({name, ", DELETE"});
       for (int i = 0; i < 2; i++) begin
         int index;
         index = i == 0 ? home : copy;
@@ -882,16 +918,20 @@ module top_copies;
     probe({name, ", after WRITE_SLOT"}, 0, vrf, probe_addr, len, nh);
 
     if (!remove) begin
+      feed_start(0, vrf, probe_addr);
       tb_top_tests.h.modify(0, vrf, len, prefix, nh_new);
       expect_status({name, ": MODIFY"}, ST_OK, good);
+      feed_stop({name, ", MODIFY"});
       expect_entry({name, ", after MODIFY, entry placed by INSERT"}, home, 1, words_new);
       expect_entry($sformatf("%s, after MODIFY, copy in class %0d", name, c_other), copy, 1,
                    words_new);
       probe({name, ", after MODIFY"}, 0, vrf, probe_addr, len, nh_new);
       check_occupancy({name, ", after MODIFY"});
     end else begin
+      feed_start(0, vrf, probe_addr);
       tb_top_tests.h.delete_route(0, vrf, len, prefix);
       expect_status({name, ": DELETE"}, ST_OK, good);
+      feed_stop({name, ", DELETE"});
       occupancy[c]--;
       occupancy[c_other]--;
       expect_entry({name, ", after DELETE, entry placed by INSERT"}, home, 1, empty);
@@ -900,6 +940,247 @@ module top_copies;
       probe({name, ", after DELETE"}, 0, vrf, probe_addr, 0, -1);
       check_occupancy({name, ", after DELETE"});
     end
+  endtask
+
+  // Two IPv4 classes with different index ends. The shorter class owns
+  // bank 0 alone, so a copy there of a route of the longer class has the
+  // set and the tag of the bank's own class, not those of the route's class.
+  task automatic split_layout();
+`ifdef WTN_REDUCED
+    tb_top_tests.h.model.set_class(1, 1, 4, 4, 1);
+    tb_top_tests.h.model.set_class(0, 5, 8, 5, 1);
+    tb_top_tests.h.own(0, 1, 1);
+    tb_top_tests.h.own(1, 1, 0);
+`else
+    tb_top_tests.h.model.set_class(1, 8, 19, 19, 1);
+    tb_top_tests.h.model.set_class(0, 20, 32, 20, 2);
+    tb_top_tests.h.own(0, 1, 1);
+    tb_top_tests.h.own(1, 2, 0);
+`endif
+    layout();
+  endtask
+
+  // A route of class 0 whose entry, as class 1 forms it, WRITE_SLOT has
+  // stored at the set class 1 gives in bank 0. Searches read that copy and
+  // bank 0 wins the tie, so MODIFY must rewrite it in the class 1 format
+  // and DELETE must clear it.
+  task automatic other_class_split_case(bit remove);
+    string name;
+    key_t key;
+    addr_t prefix, probe_addr;
+    int c, c_other, vrf, len, nh, nh_new, own_set;
+    word_t words[4], words_new[4], copy_now[4], copy_new[4], own_words[4], empty[4];
+    spot_t home, copy;
+    bit found, good;
+
+    name = remove ? "DELETE of a route with a copy in a class of another index end" :
+        "MODIFY of a route with a copy in a class of another index end";
+    c = 0;
+    c_other = 1;
+    vrf = 1;
+    nh = 6;
+    nh_new = 9;
+`ifdef WTN_REDUCED
+    len = 7;
+    prefix = v4_addr(8'hC6);
+    probe_addr = v4_addr(8'hC7);
+`else
+    len = 24;
+    prefix = v4_addr(32'hC2A5_5B00);
+    probe_addr = v4_addr(32'hC2A5_5B37);
+`endif
+    split_layout();
+    key = make_key(0, vrf, len, prefix);
+    if (!single_copy_in(name, c, len)) return;
+    entry_words(c, key, nh, words);
+    entry_words(c, key, nh_new, words_new);
+    copy_words(c_other, vrf, len, prefix, nh, copy_now);
+    copy_words(c_other, vrf, len, prefix, nh_new, copy_new);
+    foreach (empty[k]) empty[k] = '0;
+
+    // The case needs a copy that the route's own class would not form there
+    copy.bank = tb_top_tests.h.model.class_banks[c_other][0];
+    copy.set = int'(tb_top_tests.h.model.copy_set(c_other, vrf, prefix, copy.bank));
+    own_set = int'(tb_top_tests.h.model.copy_set(c, vrf, prefix, copy.bank));
+    copy_words(c, vrf, len, prefix, nh, own_words);
+    if (own_set == copy.set && own_words[0] == copy_now[0]) begin
+      tb_top_tests.h.fail($sformatf("%s: bank %0d set %0d and word %016h are the same under both classes",
+                                    name, copy.bank, copy.set, copy_now[0]));
+      return;
+    end
+
+    // Insert and find the entry
+    $display("[%0d] %s: %s next hop %0d in class %0d", tb_top_tests.h.cycle, name, key_str(key), nh,
+             c);
+    tb_top_tests.h.insert(0, vrf, len, prefix, nh);
+    expect_status({name, ": INSERT"}, ST_OK, good);
+    if (!good) return;
+    occupancy[c]++;
+    locate(c, key, words, home, found);
+    if (!found) return;
+    $display("[%0d] %s: INSERT placed the entry at %s, reads %016h", tb_top_tests.h.cycle, name,
+             spot_str(home), words[0]);
+
+    // The copy in the format and at the set of class 1
+    free_position(copy.bank, copy.set, 1, -1, copy.way);
+    if (copy.way < 0) begin
+      tb_top_tests.h.fail($sformatf("%s: no free way in bank %0d set %0d", name, copy.bank,
+                                    copy.set));
+      return;
+    end
+    write_slot(copy.bank, copy.set, copy.way, copy_now[0]);
+    occupancy[c_other]++;
+    expect_entry({name, ", after WRITE_SLOT"}, copy, 1, copy_now);
+    $display("[%0d] %s: WRITE_SLOT of %016h at %s (class %0d; set %0d, word %016h under class %0d)",
+             tb_top_tests.h.cycle, name, copy_now[0], spot_str(copy), c_other, own_set,
+             own_words[0], c);
+    check_occupancy({name, ", after WRITE_SLOT"});
+    probe({name, ", after WRITE_SLOT"}, 0, vrf, probe_addr, len, nh);
+
+    if (!remove) begin
+      feed_start(0, vrf, probe_addr);
+      tb_top_tests.h.modify(0, vrf, len, prefix, nh_new);
+      expect_status({name, ": MODIFY"}, ST_OK, good);
+      feed_stop({name, ", MODIFY"});
+      expect_entry({name, ", after MODIFY, entry placed by INSERT"}, home, 1, words_new);
+      expect_entry($sformatf("%s, after MODIFY, copy in class %0d", name, c_other), copy, 1,
+                   copy_new);
+      probe({name, ", after MODIFY"}, 0, vrf, probe_addr, len, nh_new);
+      check_occupancy({name, ", after MODIFY"});
+    end else begin
+      feed_start(0, vrf, probe_addr);
+      tb_top_tests.h.delete_route(0, vrf, len, prefix);
+      expect_status({name, ": DELETE"}, ST_OK, good);
+      feed_stop({name, ", DELETE"});
+      occupancy[c]--;
+      occupancy[c_other]--;
+      expect_entry({name, ", after DELETE, entry placed by INSERT"}, home, 1, empty);
+      expect_entry($sformatf("%s, after DELETE, copy in class %0d", name, c_other), copy, 1,
+                   empty);
+      probe({name, ", after DELETE"}, 0, vrf, probe_addr, 0, -1);
+      check_occupancy({name, ", after DELETE"});
+    end
+  endtask
+
+  // INSERT of a resident route of 16 copies whose copies 0 to 7 WRITE_SLOT
+  // has emptied, so that only the second group of eight check reads finds
+  // it. The INSERT must complete EXISTS and change nothing, and every search
+  // of copy 8 sent meanwhile must hit the route.
+  task automatic exists_group_case();
+    string name;
+    key_t key;
+    addr_t prefix, probe_addr, copy_prefix[GROUP_COPIES];
+    int c, vrf, len, p, n, banks, nh, nh_second, count;
+    word_t words[GROUP_COPIES][4], words_second[GROUP_COPIES][4], empty[4];
+    spot_t spots[GROUP_COPIES], spot;
+    int rows[$];
+    bit found, good;
+    logic [31:0] value;
+
+    name = "INSERT of a route of 16 copies with copies 0 to 7 gone";
+    c = 0;
+    vrf = 1;
+    nh = 5;
+    nh_second = 9;
+`ifdef WTN_REDUCED
+    tb_top_tests.h.model.set_class(0, 1, 5, 5, 2);
+    tb_top_tests.h.own(0, 2, 0);
+    len = 1;
+    prefix = v4_addr(8'h80);
+    probe_addr = v4_addr(8'hC1);
+`else
+    tb_top_tests.h.model.set_class(0, 16, 24, 20, 4);
+    tb_top_tests.h.own(0, 4, 0);
+    len = 16;
+    prefix = v4_addr(32'h0A14_0000);
+    probe_addr = v4_addr(32'h0A14_8123);
+`endif
+    layout();
+    key = make_key(0, vrf, len, prefix);
+    p = tb_top_tests.h.model.classes[c].p;
+    n = tb_top_tests.h.model.copies(0, len);
+    banks = tb_top_tests.h.model.class_banks[c].size();
+    if (tb_top_tests.h.model.class_of(0, len) != c || n != GROUP_COPIES) begin
+      tb_top_tests.h.fail($sformatf("%s: %s is in class %0d with %0d copies, expected class %0d with %0d",
+                                    name, key_str(key), tb_top_tests.h.model.class_of(0, len), n, c,
+                                    GROUP_COPIES));
+      return;
+    end
+    for (int j = 0; j < GROUP_COPIES; j++) begin
+      copy_prefix[j] = prefix | (addr_t'(j) << (ADDR_BITS - p));
+      copy_words(c, vrf, len, copy_prefix[j], nh, words[j]);
+      copy_words(c, vrf, len, copy_prefix[j], nh_second, words_second[j]);
+    end
+    foreach (empty[k]) empty[k] = '0;
+    if (((probe_addr ^ copy_prefix[GROUP_GONE]) & prefix_mask(p)) != 0) begin
+      tb_top_tests.h.fail($sformatf("%s: search address %s is not in copy %0d", name,
+                                    addr_str(0, probe_addr), GROUP_GONE));
+      return;
+    end
+
+    // Insert and find every copy
+    tb_top_tests.h.insert(0, vrf, len, prefix, nh);
+    expect_status({name, ": first INSERT"}, ST_OK, good);
+    if (!good) return;
+    for (int j = 0; j < GROUP_COPIES; j++) begin
+      locate_copy(c, key, j, n, words[j], spots[j], found);
+      if (!found) return;
+    end
+    tb_top_tests.h.model.candidate_rows(key, c, n, rows);
+    probe({name, ", after the first INSERT"}, 0, vrf, probe_addr, len, nh);
+
+    // Empty the first group of copies
+    for (int j = 0; j < GROUP_GONE; j++) begin
+      write_slot(spots[j].bank, spots[j].set, spots[j].way, '0);
+      expect_entry({name, ", after WRITE_SLOT"}, spots[j], 1, empty);
+    end
+    tb_top_tests.h.read_ok(REG_CLASS_BASE + 12'(REG_CLASS_STRIDE * c + 4), value);
+    if (value != GROUP_COPIES - GROUP_GONE)
+      tb_top_tests.h.fail($sformatf("%s: CLASS_OCC %0d reads %0d after WRITE_SLOT, expected %0d",
+                                    name, c, value, GROUP_COPIES - GROUP_GONE));
+
+    // Second INSERT with searches of copy 8 back to back
+    tally_want = '{1, len, nh};
+    tally_results = 0;
+    tally_other = 0;
+    tally_run = 0;
+    tally_longest = 0;
+    tallying = 1;
+    feed_start(0, vrf, probe_addr);
+    tb_top_tests.h.insert(0, vrf, len, prefix, nh_second);
+    expect_status({name, ": second INSERT"}, ST_EXISTS, good);
+    feed_stop({name, ", second INSERT"});
+    tallying = 0;
+    $display("[%0d] %s: second INSERT done, %0d searches of %s, %0d not hit /%0d nh %0d, longest run %0d",
+             tb_top_tests.h.cycle, name, tally_results, addr_str(0, probe_addr), tally_other, len, nh,
+             tally_longest);
+    if (tally_other != 0)
+      tb_top_tests.h.fail($sformatf("%s: %0d of %0d searches of %s during the INSERT did not hit /%0d nh %0d (longest run %0d)",
+                                    name, tally_other, tally_results, addr_str(0, probe_addr), len,
+                                    nh, tally_longest));
+
+    // Nothing changed: the second group as it was, the first still absent
+    for (int j = GROUP_GONE; j < GROUP_COPIES; j++)
+      expect_entry({name, ", after the second INSERT"}, spots[j], 1, words[j]);
+    for (int j = 0; j < GROUP_GONE; j++) begin
+      int own_rows[$];
+      own_rows.delete();
+      for (int k = 0; k < banks; k++) own_rows.push_back(rows[j*banks+k]);
+      find_words(own_rows, 1, words_second[j], count, spot);
+      if (count != 0)
+        tb_top_tests.h.fail($sformatf("%s: copy %0d with next hop %0d placed %0d times after EXISTS, expected none",
+                                      name, j, nh_second, count));
+      find_words(own_rows, 1, words[j], count, spot);
+      if (count != 0)
+        tb_top_tests.h.fail($sformatf("%s: copy %0d with next hop %0d placed %0d times after EXISTS, expected none",
+                                      name, j, nh, count));
+    end
+
+    // Put the first group back, so the banks hold the model's route again
+    for (int j = 0; j < GROUP_GONE; j++)
+      write_slot(spots[j].bank, spots[j].set, spots[j].way, words[j][0]);
+    probe({name, ", copies written back"}, 0, vrf, copy_prefix[0], len, nh);
+    probe({name, ", copies written back"}, 0, vrf, probe_addr, len, nh);
   endtask
 
   // A route of class 1 present only as the entry class 0 forms for it,
@@ -1169,8 +1450,10 @@ module top_copies;
     probe({name, ", after WRITE_SLOT"}, 0, vrf, probe_addr, len, nh);
 
     // MODIFY rewrites all three
+    feed_start(0, vrf, probe_addr);
     tb_top_tests.h.modify(0, vrf, len, prefix, nh_new);
     expect_status({name, ": MODIFY"}, ST_OK, good);
+    feed_stop({name, ", MODIFY"});
     expect_entry({name, ", after MODIFY, entry placed by INSERT"}, home, 1, words_new);
     foreach (ovf[i]) begin
       read_ovf(ovf[i], seen, good);
@@ -1184,8 +1467,10 @@ module top_copies;
     check_occupancy({name, ", after MODIFY"});
 
     // DELETE clears all three
+    feed_start(0, vrf, probe_addr);
     tb_top_tests.h.delete_route(0, vrf, len, prefix);
     expect_status({name, ": DELETE"}, ST_OK, good);
+    feed_stop({name, ", DELETE"});
     occupancy[c]--;
     expect_entry({name, ", after DELETE, entry placed by INSERT"}, home, 1, empty);
     foreach (ovf[i]) begin
@@ -1217,6 +1502,9 @@ module top_copies;
       "ovf_twice_delete": ovf_twice_case(1);
       "other_class_modify": other_class_case(0);
       "other_class_delete": other_class_case(1);
+      "other_class_split_modify": other_class_split_case(0);
+      "other_class_split_delete": other_class_split_case(1);
+      "exists_group": exists_group_case();
       default: tb_top_tests.h.fail($sformatf("no copy case named '%s'", which));
     endcase
     tb_top_tests.h.finish();
