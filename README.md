@@ -81,28 +81,28 @@ FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
 - SymbiYosys proofs of the five properties of the requirements at the reduced
   size, within the limits in the known issues, each also a concurrent SVA
   property in a bound checker. Line, branch and cover-point coverage, and 86
-  planted one-line faults (mutants), each caught by a test, proved equivalent
-  or, for two, waived with a reason.
+  planted one-line faults (mutants), whose outcomes and the RTL they ran on
+  are under Measured results.
 
 ## Using it
 
 | Command | What it does |
 | --- | --- |
-| `make test` | the test command: builds and runs the unit and top-level tests of CI with Verilator, assertions on, from random initial state, on fixed seeds, at the full and the reduced configuration; ends with `N passed, N failed`; `COVERAGE=1` builds them for coverage |
+| `make test` | the test command: builds and runs the unit and top-level tests of CI with Verilator, assertions on, from random initial state, on fixed seeds, at the full and the reduced configuration. It ends with `N passed, N failed`, and `COVERAGE=1` builds the tests for coverage |
 | `make regress` | every registered test: those of `make test` and the longer or duplicate runs it leaves out (REGRESS_ONLY in the Makefile), with the random full-size top-level tests again on seeds 2 and 3 |
-| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points over `make test COVERAGE=1`; fails below 90%, on an unhit cover point, on an exclusion that matches nothing or on a missing data file; `COVERAGE_REUSE=1` reports on the run just made |
+| `make coverage` | line and branch coverage of `rtl/` and the test plan's cover points over `make test COVERAGE=1`. It fails below 90%, on an unhit cover point, on an exclusion that matches nothing or on a missing data file. `COVERAGE_REUSE=1` reports on the run just made |
 | `make lint` | Verilator `-Wall` with its Verilog-2005 grammar and slang on the full, reduced and macro builds, Icarus `-g2005` at the reduced size with and without the macros, and slang on every test harness |
-| `make elab` | Yosys `read_slang` of the whole design at the reduced and full sizes; fails on a latch, a combinational loop, an undriven or multiply driven net, or an initial value |
+| `make elab` | Yosys `read_slang` of the whole design at the reduced and full sizes. It fails on a latch, a combinational loop, an undriven or multiply driven net, or an initial value |
 | `make formal`, `make formal-long` | the SymbiYosys proofs of CI under `dv/formal`, and the longer proofs and cover runs under `dv/formal/*/long` (outside CI). An undecided or timed-out proof fails, and `make formal` ends with `N passed, N failed` |
-| `make mutants` | applies mutant rows of `mutants/table.tsv` to a copy of `rtl/` and runs each row's test (the rows are deliberate test bugs, never applied to the product); CI runs the rows of `mutants/ci_rows.txt`, `MUTANT_IDS=all` runs every row |
-| `make churn` | the churn of the requirements in full, 20,000 operations at full size (outside CI); `CHURN_TIMEOUT` sets its run limit, an hour by default |
+| `make mutants` | applies mutant rows of `mutants/table.tsv` to a copy of `rtl/` and runs each row's test (the rows are deliberate test bugs, never applied to the product). CI runs the rows of `mutants/ci_rows.txt`, and `MUTANT_IDS=all` runs every row |
+| `make churn` | the churn of the requirements in full, 20,000 operations at full size (outside CI). `CHURN_TIMEOUT` sets its run limit, an hour by default |
 | `make fill` | the four full-size dense fills one insert at a time, for the exact occupancy of the first FULL (outside CI) |
 | `make flood` | the scrub pass at the reset rate under the full-size memory-error flood, about two million cycles (outside CI) |
 | `make budgets` | checks that the boundary budgets of `syn/constraint.sdc`, by which each unit is laid out alone, add up over every connection of `wtn_top` at the pnr size |
 | `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, 58 minutes at a peak of 7.6 GB on two cores (outside CI). `SYNTH_UNITS="wtn_cmp ..."` times units alone |
 | `make synth-pnr`, `make synth-units`, `make synth-units-pnr` | ASAP7 synthesis and timing of the whole design at the make pnr size, and a generic Yosys cell count of every unit at the full and the pnr size |
 | `make pnr` | the OpenROAD flow on every unit at the pnr size, `PNR_JOBS` units side by side, and `scripts/pnr_report.py` on all thirteen (outside CI) |
-| `make gatesim` | the gate-level checks of the pnr-size netlist of `make synth-pnr`: `gate-rtl` (top_smoke on the RTL as synthesis reads it), `gate-smoke` (top_smoke on the netlist, its cells as their Liberty functions, in Verilator) and `gate-reset` (Icarus, the platform's cell models, from unknown state); `make gate-equiv` runs the netlist-against-RTL check outside it |
+| `make gatesim` | the gate-level checks of the pnr-size netlist of `make synth-pnr`: `gate-rtl` (top_smoke on the RTL as synthesis reads it), `gate-smoke` (top_smoke on the netlist, its cells as their Liberty functions, in Verilator) and `gate-reset` (Icarus, the platform's cell models, from unknown state). `make gate-equiv` runs the netlist-against-RTL check outside it |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint`,
 `make elab`, `make budgets`, `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1`,
@@ -123,33 +123,33 @@ the route commands reached every copy of a route (commit c03afdc), in which
 all 163 tests of `make regress` passed, and have not been run again on this
 RTL. The proof and mutant rows name the runs they come from.
 
-| Figure | Requirement | Measured | Target, test |
+| Figure | Requirement | Measured | Target (tests) |
 | --- | --- | --- | --- |
-| Search latency | one constant, at most 16 cycles | 12 cycles on every result | `make regress`, every top-level test |
-| Searches accepted under saturating load while updates run | at least 15 in every 16 cycles | at least 15 in all 22,089 windows (lookup), 153,734 windows (churn) | `make regress`, top_lookup, top_churn |
-| Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz). 320 MHz is met in both synthesis runs below and in the unit layouts under the boundary budgets, wtn_ins and the full-size synthesis on the RTL before the copy rule (see the layout row and the known issues). The assembled block has not been timed with its clock tree, so skew between the units is not covered (see the known issues) | `make regress`, top_lookup, top_churn; `make pnr-unit-<unit>`; `make synth`, `make synth-pnr` |
-| Results against the reference model | every result | 59,538 of 59,538 with 2,404 routes of the clustered length mix | `make regress`, top_lookup |
-| Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.63 maintenance cycles and 79.1 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,582,166 16-cycle windows, 1 scrub pass, 1,626,882 results checked. 2,000 operations: 4.50 and 76.8, occupancy 74.9% to 75.1% | `make churn`, top_churn_long; `make regress`, top_churn |
-| First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 90.30% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 91.23% (78.85%), two-way IPv6 class on three banks 87.53% (74.33%), one IPv4 table in VRFs 0 to 63 88.50% (77.49%); every FULL printed with its prefix and the occupancy | `make fill`, top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact |
-| Maintenance cycles for one copy of an insert, walk included | at most 19 (specification) | 19 for copy 0 of a two-copy route walking 8 deep, 288 cycles under one slot in 16 | `make regress`, engines_full |
-| Single-bit flip corrected in place | within 4,096 cycles, under a flood counted from the reporting read as the specification does (the known issues give the case of a dropped report) | worst 328 cycles; 2,162 with every repair queue full at saturating load; 2,539 under a flood with commands and saturating searches, 3,079 with the scrubber at rate 64, both floods flipping a repaired bit again once its stuck window has passed (332 and 626 times); the same bit of a hot slot flipped twice 4,099 cycles apart repaired 27 and 33 cycles after its first read, with no STUCK entry | `make regress`, top_ecc, ecc (unit), top_flood, top_flood_scrub, top_ecc_window |
-| Double-bit error in a bank slot or a default entry | enters the fault queue with bank, set and way | one FAULT_HEAD entry of the uncorrectable kind with the bank, set and way of the slot, for a slot of a hot route with commands running and for an IPv6 default entry (bank NUM_BANKS + 1, the VRF as set). Repair leaves the slot as it is, and WRITE_SLOT or a new default rewrites it | `make regress`, top_ecc |
-| Command time under that flood, from the last beat to the completion | INSERT 10,174 for one copy and 10,158n + 4,911 ceil(n/8) + 32 for n copies, DELETE and MODIFY 4,728n + 48 cycles (specification; the runs were checked against the INSERT bound of 10,142n + 32 that the RTL before the check of every copy had) | INSERT 9,915 (four copies), DELETE 12,461 (four copies), MODIFY 4,139 (one copy), over 639 commands | `make regress`, top_flood |
-| FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,230 cycles over 96 rows idle, 134,190 over 91 rows loaded, every stuck way in the fault queue; reduced: 219 idle, 494 loaded | `make regress`, top_hard_flush, top_hard_flush_reduced |
-| Commands with stuck bits in route rows and defaults (and, reduced, the scrubber) under saturating searches, closed by a FLUSH_VRF | every command within its stated bound, the flush within 4,728 (4,101 + n) + 48 cycles at full size | reduced, 3,000 operations: longest INSERT 684, DELETE 205, MODIFY 216 cycles (bounds 1,310n + 32 and 760n + 48), closing flush 590 against 12,968. Full size, 100 operations: closing flush 146,338 of 20,268,984 cycles on seed 1, 146,350 and 146,142 on seeds 2 and 3; longest INSERT 188, DELETE 205, MODIFY 156 cycles; at least 15 searches in all 153,945 16-cycle windows; 145,182 results checked | `make test`, top_hard_churn_reduced; `make regress`, top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3 |
-| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures plus the one repair that the slot costs, 64 cycles (specification, Stuck slots; test plan) | worst INSERT 172, DELETE 140, MODIFY 139 cycles with and without the stuck bit in both cases (322 commands each); one repair, one STUCK fault-queue entry and COUNTER STUCK 1 per stuck slot; at least 15 searches in all 54,694 windows; on seed 2 the same with and without the stuck bit (worst INSERT 172), and on seed 3 the same except INSERT, worst 92 cycles without the stuck bit and 108 with it, within the one repair of 64 cycles that the test allows | `make regress`, top_stuck, top_stuck_seed2, top_stuck_seed3 |
-| Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make regress`, top_hard_disabled_reduced |
-| Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make regress`, sched (unit) |
-| Scrub pass at the reset rate of 256, full size, with 40,946 flips (6,349 of them a repaired bit flipped again after its stuck window) and 11,644 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,373 to 1,047,395 cycles after the rate was written, bound 1,046,272 to 1,052,176; worst repair 2,440 cycles after its reporting read; fault queue empty at the end. Seeds 2 and 3 pass too (pass end 1,047,345 to 1,047,364 and 1,047,037 to 1,047,059, worst repair 2,542 and 2,415) | `make flood`, top_flood_scrub_long and its seeds 2 and 3 |
-| Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes: /0 defaults of both families inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window; FLUSH_VRF under searches; READ_SLOT against the backdoor and of every overflow entry against the model; CLASS_OCC of every class against a backdoor count of valid slots, also after DELETE and MODIFY of a route whose copies WRITE_SLOT stored beside its entry | `make regress`, top_corner, top_mgmt, top_copies; `make test`, top_corner_reduced, top_mgmt_reduced, top_copies_reduced |
+| Search latency | one constant, at most 16 cycles | 12 cycles on every result | `make regress` (every top-level test) |
+| Searches accepted under saturating load while updates run | at least 15 in every 16 cycles | at least 15 in all 22,089 windows (lookup), 153,734 windows (churn) | `make regress` (top_lookup, top_churn) |
+| Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz). 320 MHz is met in both synthesis runs below and in the unit layouts under the boundary budgets, wtn_ins and the full-size synthesis on the RTL before the copy rule, and skew between the units is not covered (see the layout row and the known issues) | `make regress` (top_lookup, top_churn), `make pnr-unit-<unit>`, `make synth`, `make synth-pnr` |
+| Results against the reference model | every result | 59,538 of 59,538 with 2,404 routes of the clustered length mix | `make regress` (top_lookup) |
+| Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.63 maintenance cycles and 79.1 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,582,166 16-cycle windows, 1 scrub pass, 1,626,882 results checked. 2,000 operations: 4.50 and 76.8, occupancy 74.9% to 75.1% | `make churn` (top_churn_long), `make regress` (top_churn) |
+| First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 90.30% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 91.23% (78.85%), two-way IPv6 class on three banks 87.53% (74.33%), one IPv4 table in VRFs 0 to 63 88.50% (77.49%). Every FULL was printed with its prefix and the occupancy | `make fill` (top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact) |
+| Maintenance cycles for one copy of an insert, walk included | at most 19 (specification) | 19 for copy 0 of a two-copy route walking 8 deep, 288 cycles under one slot in 16 | `make regress` (engines_full) |
+| Single-bit flip corrected in place | within 4,096 cycles, under a flood counted from the reporting read as the specification does (the known issues give the case of a dropped report) | worst 328 cycles, and 2,162 with every repair queue full at saturating load. 2,539 under a flood with commands and saturating searches and 3,079 with the scrubber at rate 64, both floods flipping a repaired bit again once its stuck window has passed (332 and 626 times). The same bit of a hot slot flipped twice 4,099 cycles apart was repaired 27 and 33 cycles after its first read, with no STUCK entry | `make regress` (top_ecc, the ecc unit test, top_flood, top_flood_scrub, top_ecc_window) |
+| Double-bit error in a bank slot or a default entry | enters the fault queue with bank, set and way | one FAULT_HEAD entry of the uncorrectable kind with the bank, set and way of the slot, for a slot of a hot route with commands running and for an IPv6 default entry (bank NUM_BANKS + 1, the VRF as set). Repair leaves the slot as it is, and WRITE_SLOT or a new default rewrites it | `make regress` (top_ecc) |
+| Command time under that flood, from the last beat to the completion | INSERT 10,174 for one copy and 10,158n + 4,911 ceil(n/8) + 32 for n copies, DELETE and MODIFY 4,728n + 48 cycles (specification; the runs were checked against the INSERT bound of 10,142n + 32 that the RTL before the check of every copy had) | INSERT 9,915 (four copies), DELETE 12,461 (four copies), MODIFY 4,139 (one copy), over 639 commands | `make regress` (top_flood) |
+| FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,230 cycles over 96 rows idle, 134,190 over 91 rows loaded, every stuck way in the fault queue; reduced: 219 idle, 494 loaded | `make regress` (top_hard_flush, top_hard_flush_reduced) |
+| Commands with stuck bits in route rows and defaults (and, reduced, the scrubber) under saturating searches, closed by a FLUSH_VRF | every command within its stated bound, the flush within 4,728 (4,101 + n) + 48 cycles at full size | reduced, 3,000 operations: longest INSERT 684, DELETE 205, MODIFY 216 cycles (bounds 1,342 for an INSERT of one copy, 1,326n + 495 ceil(n/8) + 32 of n copies, 760n + 48 for DELETE and MODIFY), closing flush 590 against 12,968. Full size, 100 operations: closing flush 146,338 of 20,268,984 cycles on seed 1, 146,350 and 146,142 on seeds 2 and 3; longest INSERT 188, DELETE 205, MODIFY 156 cycles; at least 15 searches in all 153,945 16-cycle windows; 145,182 results checked | `make test` (top_hard_churn_reduced), `make regress` (top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3) |
+| Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures plus the one repair that the slot costs, 64 cycles (specification, Stuck slots, and test plan) | worst INSERT 172, DELETE 140, MODIFY 139 cycles with and without the stuck bit in both cases (322 commands each). Each stuck slot cost one repair, one STUCK fault-queue entry and COUNTER STUCK 1, and at least 15 searches were accepted in all 54,694 windows. Seed 2 gave the same with and without the stuck bit (worst INSERT 172), and seed 3 the same except INSERT, worst 92 cycles without the stuck bit and 108 with it, within the one repair of 64 cycles that the test allows | `make regress` (top_stuck, top_stuck_seed2, top_stuck_seed3) |
+| Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make test` (top_hard_disabled_reduced) |
+| Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make test` (the sched unit test) |
+| Scrub pass at the reset rate of 256, full size, with 40,946 flips (6,349 of them a repaired bit flipped again after its stuck window) and 11,644 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,373 to 1,047,395 cycles after the rate was written, bound 1,046,272 to 1,052,176. The worst repair came 2,440 cycles after its reporting read, and the fault queue was empty at the end. Seeds 2 and 3 pass too (pass end 1,047,345 to 1,047,364 and 1,047,037 to 1,047,059, worst repair 2,542 and 2,415) | `make flood` (top_flood_scrub_long and its seeds 2 and 3) |
+| Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes. /0 defaults of both families are inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window. FLUSH_VRF runs under searches. READ_SLOT of bank slots is checked against the backdoor and of every overflow entry against the model, and CLASS_OCC of every class against a backdoor count of valid slots, also after DELETE and MODIFY of a route whose copies WRITE_SLOT stored beside its entry | `make regress` (top_corner, top_mgmt, top_copies), `make test` (top_corner_reduced, top_mgmt_reduced, top_copies_reduced) |
 | Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.8% of lines (3,123 of 3,128) and 99.5% of branches (1,118 of 1,124) over the 89 runs of `make test` at both configurations, 228 of 228 cover points hit, on this RTL's tests built for coverage | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. The 35 rows of CI ran on this RTL (34 caught, m55 proved equivalent) and the others on earlier RTL, as the verification plan gives in section Mutants | `make mutants` in CI, `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
-| ACL results against the reference model, both sizes | every LPM and ACL result checked, latency constant | top_acl (500 rules in 48 tables, 400 ACL operations, mixed with routes, saturating searches) and its directed, checker, overflow, flip and reset cases pass at full and reduced size; both results at 12 cycles | `make regress`, top_acl, top_acl_directed, top_acl_checker, top_acl_ovf, top_acl_flip, top_acl_reset; `make test`, their reduced runs |
+| ACL results against the reference model, both sizes | every LPM and ACL result checked, latency constant | top_acl (500 rules in 48 tables, 400 ACL operations, mixed with routes, saturating searches) and its directed, checker, overflow, flip and reset cases pass at full and reduced size, with both results at 12 cycles | `make regress` (top_acl, top_acl_directed, top_acl_checker, top_acl_ovf, top_acl_flip, top_acl_reset), `make test` (their reduced runs) |
 | Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 proofs of CI pass. `make formal-long` also proves the delete engine's limit at four banks and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes), on the RTL of release 1.0. Depths and abstractions are in the verification plan, section Proofs | `make formal`, `make formal-long` |
 | CI time | aims at half an hour | 77.4 minutes and 120.8 CPU minutes, held to two cores beside three layouts and `make gate-equiv` at a load near 15 on 8 cores, 95 passed, 0 failed (every step in the verification plan, section Continuous integration). A run on a quiet machine was not made (see the known issues) | the CI script `.ci/run` |
 | Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | on the RTL before the copy rule (not run on this RTL): 657,188 cells and 885,014.7 um2 with 544 macros, worst setup slack +634.1 ps at WC before placement (`s_search_valid` to `s_search_ready`), no failing path (worst paths in the physical sign-off, section Results) | `make synth` |
 | Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (166,652 cells, 37,593.1 um2, 24 macros, worst setup slack +488.2 ps under the block's port budgets) passes top_smoke against the reference model (3,135 searches, 0 errors), and every control output is known 4 cycles after reset from unknown state. The netlist is proved sequentially equivalent to the RTL (28,211 flop pairs, 30,238 miter outputs, all 152 slices proved: 150 in `make gate-equiv` with GATE_TIMEOUT=1800, and the two that timed out there beside three layouts in a second run of the same command with a 5,400 s limit) | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset), `make gate-equiv` |
-| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all thirteen units routed under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks, each meeting every criterion. wtn_ovf, wtn_del, wtn_csr and wtn_ecc, whose RTL changed, were laid out on this RTL, and wtn_cmp and wtn_key again on unchanged RTL with the same figures. The six other units keep their earlier layouts of unchanged sources. wtn_ins has not been laid out on this RTL (two layouts stopped with the machine out of memory), and its figures are those of the RTL before its check of every copy. The worst setup slack is +164.2 ps (wtn_csr, WC) and the worst hold slack +4.9 ps (wtn_bank, BC). The budgets leave no allowance for skew between the units, and the glue of `wtn_top` is not laid out (see the known issues). Every unit's figures are in the sign-off notes, section Results | `make pnr-unit-<unit>` for each unit, `scripts/pnr_report.py` (what `make pnr` runs), `make budgets` |
+| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all thirteen units routed under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks, each meeting every criterion. wtn_ovf, wtn_del, wtn_csr and wtn_ecc, whose RTL changed, were laid out on this RTL, and wtn_cmp and wtn_key again on unchanged RTL with the same figures. The six other units keep their earlier layouts of unchanged sources. wtn_ins has not been laid out on this RTL (two layouts stopped with the machine out of memory), and its figures are those of the RTL before its check of every copy. The worst setup slack is +164.2 ps (wtn_csr, WC) and the worst hold slack +4.9 ps (wtn_bank, BC). Skew between the units and the glue of `wtn_top` are not covered (see the known issues). Every unit's figures are in the physical sign-off, section Results | `make pnr-unit-<unit>` for each unit, `scripts/pnr_report.py` (what `make pnr` runs), `make budgets` |
 
 The known issues, from failing tests to departures from the requirements,
 stand in one list, the Known issues in `doc/`.
