@@ -9,12 +9,14 @@ the make target that shows it.
 Failing tests
 -------------
 
-No test or proof fails at present. A failing one would be listed here in a
-table whose first column names it. The tallies of ``make test``,
-``make regress``, ``make formal`` and ``make coverage`` count a listed test
-or proof apart, so it does not fail CI, and they say so when it passes
-again. A listed name that is no test or proof fails ``make test`` and
-``make formal``.
+No run of ``make test`` and no proof of ``make formal`` fails on this RTL.
+The runs that only ``make regress`` makes are under Sign-off. A failing test
+or proof is listed here in a simple table with a header row, whose first
+column names it. The tallies of ``make test`` (and so of ``make regress`` and
+``make coverage``), ``make formal`` and ``make formal-long`` count a listed
+name apart, so it does not fail CI, and they say so when it passes again. A
+listed name that is no test or proof fails ``make test``, ``make formal`` and
+``make formal-long``.
 
 Features not yet built
 ----------------------
@@ -22,7 +24,7 @@ Features not yet built
 - ACL classification (interface specification, ACL classification) is built
   in part. Every search makes the ACL lookup beside the route lookup, and the
   ACL registers, range checkers, ACL_INSERT, ACL_DELETE and ACL_MODIFY work.
-  Three parts of the specification are not built yet:
+  Two parts of the specification are not built yet:
 
   - ACL_INSERT has no move search. An insert that finds no free set in its
     class goes straight to the ACL overflow store, or completes FULL when the
@@ -31,8 +33,9 @@ Features not yet built
     not been measured.
   - FLUSH_ACL is parsed and checked, and completes BAD_COMMAND (also while
     the engine is disabled, where the specification would give DISABLED).
-  - VERSION still reads 1.0 (0x00010000), where the specification gives
-    0x00010001 for version 1.1. PARAM2 and the ACL registers are mapped.
+
+  Until both are in, VERSION reads 1.0 (0x00010000), where the specification
+  gives 0x00010001 for version 1.1. PARAM2 and the ACL registers are mapped.
 
   Of the proofs, cmd_order and engine_bound_del cover ACL commands, and no proof
   covers ACL priority arbitration, ACL insert bounds or ACL occupancy.
@@ -55,23 +58,26 @@ Sign-off
   units at a boundary comes off hold or setup there. Only the assembled
   block, timed with its real clock tree, can show that the units meet
   together. That has not been done.
-
 - wtn_ins has not been laid out on this RTL. Its insert engine now reads
   every copy of a route before it raises the pending register, and its
   response port lost the overflow exact-match index. Two layouts of it were
   stopped by the machine running out of memory in detailed routing, beside
-  other runs. Its row in the sign-off notes (section Results) is that of the
+  other runs. Its row in the physical sign-off (section Results) is that of the
   layout of the RTL before this change, which met every criterion with
   +239.7 ps of setup and +25.5 ps of hold slack.
 - ``make synth`` at full size has not been run on this RTL. Its figures in
-  the README and the sign-off notes are those of the RTL before the change
+  the README and the physical sign-off are those of the RTL before the change
   above and the overflow and delete changes that came with it. ``make
   synth-pnr``, ``make gatesim`` and ``make gate-equiv`` were run on this RTL.
 - ``make regress``, ``make churn``, ``make fill`` and ``make flood`` have not
   been run on this RTL either. The README's figures of them come from the
   RTL of commit c03afdc, before the route commands reached every copy of a
-  route. ``make test`` (and CI) runs the reduced and the CI-size cases of
-  these tests on this RTL.
+  route. ``make test`` (and CI) runs their reduced cases on this RTL.
+- top_copies_other_class_v6 has no reduced case, because the reduced size has
+  two ways and the case needs four-way entries, so only ``make regress`` runs
+  it.
+- The mutant rows outside CI last ran on earlier RTL, and m40 and m59 have
+  not run on their present lines (verification plan, Mutants).
 
 Departures from the requirements
 --------------------------------
@@ -107,19 +113,19 @@ Departures from the requirements
 - The last ``.ci/run`` took 77.4 minutes of wall time and 120.8 CPU
   minutes, past the half hour that CI aims at and past our limit of 100 CPU
   minutes. It was held to two cores beside three layouts and ``make
-  gate-equiv``, at a load near 15 on 8 cores, where the run before the copy
-  rule took 32.2 minutes and 59.0 CPU minutes beside lighter work. A run on
-  a quiet machine has not been made on this RTL (verification plan,
-  Continuous integration).
+  gate-equiv``, at a load near 15 on 8 cores. A run on a quiet machine has
+  not been made on this RTL (verification plan, Continuous integration).
 
 Proof limits
 ------------
 
+- ``make formal-long`` has not been run on this RTL. Its last run was on the
+  RTL of release 1.0 (verification plan, Proofs).
 - The walk proof (proof 1) runs the insert engine against a model of two
   banks to depth 38, which covers walks of up to four moves. Its depth-62
-  task, which covers all eight, was run once by hand. Its tasks for an IPv4
-  class with expanded copies, for two-way IPv6 entries and for another place
-  of the route (depth 20 each) are not run by any make target.
+  task, which covers all eight, and its tasks for an IPv4 class with expanded
+  copies, for two-way IPv6 entries and for another place of the route (depth
+  20 each) are not run by any make target.
 - The command bound (proof 3) is composed from proved parts. The delete
   engine's limit of 2 x banks + 1 operations per transaction is proved at two
   banks in CI and at four banks by ``make formal-long``, not at 16. The
@@ -130,8 +136,8 @@ Proof limits
   From a table holding a one-copy route, its DELETE completes and leaves no
   copy within depth 26 (slot_leak_resident, ``make formal-long`` only). A
   route of two copies is not complete within that depth. An INSERT then a
-  DELETE of one route in one trace needs about 48 cycles, and a run of it
-  outside the make targets passed steps 0 to 30 and left step 31 undecided.
+  DELETE of one route in one trace needs about 48 cycles, which no make
+  target reaches.
   That every copy of a committed route is present is proved within
   slot_leak's depth and asserted by the leak checker in every top-level test.
 
@@ -162,8 +168,8 @@ Weaknesses
   it.
 - COUNTER STUCK counts a slot each time it is listed, and a slot listed again
   after an update while its first entry still waits in the fault queue gets
-  no second entry, so the counter can exceed the STUCK entries popped (345
-  against 293 in top_hard_churn_reduced, ``make test``).
+  no second entry, so the counter can exceed the STUCK entries popped, as it
+  does in top_hard_churn_reduced.
 - The cover points of two-way walks of depth 7 and 8 and of four-way walks
   are reached only at full size (top_walk_chain, top_walk_chain_two_way in
   ``make test``).
@@ -182,8 +188,8 @@ Weaknesses
   top-level test reads an ACL overflow entry (eight beats) back. The ACL
   tests check ACL_OVF_COUNT instead.
 - The engines testbench and the walk cases are compiled at -O0, because
-  Verilator turns their directed cases into one coroutine that gcc takes most
-  of half an hour to compile with optimization.
+  Verilator turns their directed cases into one coroutine that gcc is slow to
+  compile with optimization.
 - Route commands compare the whole stored tag, but searches compare only
   the first max(L, B) - SET_BITS bits of it. An entry that WRITE_SLOT stores
   with nonzero tag bits beyond its length is hit by searches and reached by
