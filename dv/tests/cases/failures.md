@@ -75,7 +75,7 @@ repair, which a stuck default entry in error keeps busy. The test now runs
 100 operations with a run limit of its own, so the case is settled as a slow
 flush within its bound.
 
-## top_hard_churn_seed2: closing FLUSH_VRF under an unbroken repair flood (open)
+## top_hard_churn_seed2: closing FLUSH_VRF under an unbroken repair flood (settled)
 
 | | |
 | --- | --- |
@@ -93,3 +93,9 @@ scrub take about 99% of the maintenance cycles and the sweep advance about 29
 sets per 100,000 cycles, so the flush would end near 15 million cycles, some
 hours of simulation. This is within the specification, but the run cannot
 end within a wall-clock limit that `make regress` can afford.
+
+The stuck-slot rule of the interface specification came after this run. A
+stuck slot or default entry now costs one repair and is then listed as stuck,
+so its reports no longer keep repair busy. In the `make regress` run on the
+RTL of commit c03afdc the same case passed, its flush completing in 146,350
+cycles.
