@@ -59,8 +59,9 @@ flops, one per endpoint, with the macros left out. The RAM write data of
 every bank has many endpoints and fills the plain report, and this list shows
 the paths between units and through the glue of ``wtn_top`` past them.
 ``scripts/synth.sh`` prints cells, area, macros, worst setup slack and TNS,
-and fails only when the flow or OpenSTA stops. A run passes when no path has
-negative slack, and a failing path is fixed in the RTL.
+and fails only when the flow or OpenSTA stops. We take a run as meeting the
+clock when no path has negative slack, and a failing path is fixed in the
+RTL.
 
 Where the cells go
 ------------------
@@ -68,8 +69,7 @@ Where the cells go
 A generic Yosys count of each unit at the pnr size (``make synth-units-pnr``)
 shows that most of the logic does not shrink with the table. The bank,
 compare and key units grow most with NUM_BANKS, and only the two overflow
-stores with their depths. The ACL parameters keep their full defaults at this
-size, apart from ACL_OVF_DEPTH, which is 4.
+stores with their depths.
 
 ============== =============== =============== ==========================================
 Unit           Cells           Flops           Grows with
@@ -187,8 +187,8 @@ Pins tied to a constant are listed and not timed (there are none now). The
 block's ports meet the units' pins with no margin, so the integrator's figure
 for a port includes the route between it and its unit. The check covers
 connections between units, not paths through a unit, which the layouts time
-with the delays above. It does not measure the glue or the wire, so nothing
-shows yet that the margins of 0.03 to 0.10 of the period are enough for them.
+with the delays above. It does not measure the glue or the wire (see the known
+issues).
 
 For hold, every output must keep its old value until 25 ps after the edge (a
 minimum output delay of -25 ps), and every input is taken to hold that long (a
@@ -201,24 +201,14 @@ by the skew and latency of the unit's own tree, and a port with no flop or
 macro behind it keeps the ideal edge. A virtual clock's latency cannot stand
 in for the reference pins, because it is one figure for both corners, while
 the macros of wtn_bank see a tree latency of a few hundred ps that differs
-from corner to corner.
-
-The budgets leave nothing for skew between the units' trees. They assume that
-the assembled block's clock reaches the reference pins of every unit at the
-same time, and the hold budget at a boundary is exactly zero, so any skew
-between two units' trees at a boundary comes straight off hold or setup. The
-assembled block must be timed with its real tree before these budgets can be
-taken as signed off (see the known issues).
+from corner to corner. The budgets leave nothing for skew between the units'
+trees (see the known issues).
 
 The flow reads the clock period for its gate mapping from the text of the SDC,
 so ``create_clock`` is given the period as a literal. The reset is synchronous,
 so ``rst_n`` is timed like any other data input, and the flow builds its buffer
-tree in placement. There is no timing exception in the layout.
-
-The glue of ``wtn_top`` itself (the issue mux, the result credit, the
-occupancy counters and the response fields) is not laid out. Its logic is
-timed only in the whole-design runs before placement, and the budgets above
-leave it the margins.
+tree in placement. There is no timing exception in the layout. The glue of
+``wtn_top`` itself is not laid out (see the known issues).
 
 Layout
 ------
@@ -346,10 +336,6 @@ past its time limit fails the run.
 
 Results
 -------
-
-For each synthesis run the table gives cells, area, macros, worst setup slack
-and TNS at WC, wall time and peak memory, and for each simulation its search
-counts or the cycle at which ``s_search_ready`` rises.
 
 ==================================== ============================================ ====================
 Run                                  Measured                                     Make target
