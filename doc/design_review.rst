@@ -14,8 +14,8 @@ gatesim and make pnr. R29 is a fault of the stuck-slot rule with a bit that
 flips again long after its repair. R30 and R31 are faults of the RTL and R32
 one of the layout constraints, from a review of the sign-off. R33 to R35 are
 faults of the route commands and R36 one of the command bounds, from a review
-of the rule that DELETE and MODIFY reach every copy. R23 to R28
-belong to ACL classification, below. Each row gives the failing case, its
+of the rule that DELETE and MODIFY reach every copy. DR10 to DR12 and R23 to
+R28 belong to ACL classification, below. Each row gives the failing case, its
 severity, the fix now in the specification, and the test or run that covers
 it.
 
@@ -88,9 +88,9 @@ R5        Twelve rotations for sixteen banks: banks 0 and 12      high     super
 R6        A double-bit error found while the fault queue is full   medium   a slot enters the poison list only once the   ecc
           goes on the poison list unreported and is never                   fault queue has taken it; while the queue is
           reported again.                                                   full such reports are ignored and counted
-R7        A /22 with four copies is committed; inserting it again  high     copy 0 is read first and the register is      top_walk_exists,
-          raises the pending register before the EXISTS check,              raised only when the insert goes ahead, in    engines
-          so searches of the committed route miss it until the              the same transaction
+R7        A /22 with four copies is committed; inserting it again  high     superseded by R35: every copy is read before  top_walk_exists,
+          raises the pending register before the EXISTS check,              the pending register is raised                engines
+          so searches of the committed route miss it until the
           register drops.
 R8        Copy 0 of a resident /22 is lost to a double-bit error.  medium   every copy is read before anything is         engines (late_exists,
           Inserting the /22 again finds no match at copy 0 and              written, and a find ends the insert EXISTS    lost_copies),
@@ -166,7 +166,11 @@ R30       Hold rst_n low for one clock edge after power-up, then  medium   the s
           UNCORRECTABLE read 9 and 19, although no slot was                default-table error only for a table read in  (one-edge resets at
           read: the counts of wtn_cmp stage 7 had no reset and             stage 6; every other amount and event that    power-up and in
           held stage-6 flags from before the edge, which wtn_csr           reaches a counter, IRQ_STATUS, the fault      mid-traffic),
-          added in the first cycle after it.                               queue or a repair queue has a reset valid     cmp_reduced, cmp_full,
+          added in the first cycle after it.                               queue or a repair queue has a reset valid     the power-up case on
+                                                                                                                         seeds 2 to 16
+                                                                                                                         (top_reset_edge_power_seed<n>
+                                                                                                                         and its reduced runs),
+                                                                                                                         cmp_reduced, cmp_full,
                                                                                                                          arb_reduced and
                                                                                                                          arb_full
 R31       INSERT a /26, then WRITE_SLOT a                         high     the picker hands the delete engine            top_copies_reduced,
@@ -182,8 +186,8 @@ R32       make pnr timed every unit port with a maximum delay of  medium   bound
                                                                            hold that long
 R33       A route in VRF 1 is inserted and lands in the overflow  medium   OVF_UPDATE rewrites or empties every valid    top_copies_ovf_twice_*,
           store; WRITE_SLOT copies it into a second overflow               overflow entry that matches the route         top_copies_ovf_and_bank,
-          entry. MODIFY rewrote only the lowest matching entry,            exactly, in one operation, and the count      ovf, engines
-          and after DELETE the other stayed valid, OVF_COUNT               drops by the number emptied
+          entry. MODIFY rewrote only the lowest matching entry,            exactly, in one operation, and the count      ovf_reduced,
+          and after DELETE the other stayed valid, OVF_COUNT               drops by the number emptied                   ovf_full, engines
           read 1 and searches hit the deleted route.
 R34       Two IPv4 classes on different banks. WRITE_SLOT stores  medium   a copy is an exact match at a copy address's  top_copies_other_class_*,
           the entry that the other class would hold for a /24              row in any bank of an enabled class of the    engines
