@@ -117,6 +117,15 @@ model        The reference model on hand-worked cases: nested IPv4 routes,
              per-family defaults, IPv6 /48 and /128, status codes, a search
              during an insert, copy counts, the overflow limit, flush, and the
              slot decoder and skew on an entry worked out by hand.
+top_smoke    Bring-up on a small harness of its own (``tb_top_smoke``), which
+             ``make gatesim`` also runs on the netlist. Routes of one IPv4
+             class are placed through the backdoor and searched back to back,
+             beside default-table reads and under random backpressure on
+             ``m_result``. Every result is checked against the test's own
+             routes, with 12-cycle latency and at least 15 accepts in every
+             16 cycles. SEARCHES and HITS must equal the test's counts, and
+             after a reset in mid-traffic ID must read back in the first
+             cycle and the engine must come up again and answer searches.
 top_lookup   Use case 1. IPv4 routes drawn from the length mix of
              ``dv/tests/cases/v4_length_mix.txt`` and IPv6 routes from
              ``v6_length_mix.txt`` in four VRFs with defaults in two, loaded
@@ -129,11 +138,12 @@ top_churn    Use case 2. One IPv4 class [16,32] with P = 20 on two banks,
              every length in the class under saturating searches, steered to
              stay at 75%, then more with backpressure on ``m_result`` and
              ``m_cpl`` and gaps on ``s_cmd``. Measures COUNTER MAINT_CMD and
-             cycles per operation, checks the per-command bounds of the
-             specification, and reports the scrub passes. ``make regress``
-             runs 2,000 operations at full size (``top_churn``), ``make
-             churn`` runs 20,000 (``top_churn_long``), and CI runs
-             ``top_churn_reduced``, 20,000 at the reduced size.
+             cycles per operation, requires MAINT_CMD to stay within the sum
+             of the maintenance-cycle bounds of the commands sent, and reports
+             the scrub passes. ``make regress`` runs 2,000 operations at full
+             size (``top_churn``), ``make churn`` runs 20,000
+             (``top_churn_long``), and CI runs ``top_churn_reduced``, 20,000
+             at the reduced size.
 top_fill     Use case 3. A class filled with random prefixes of the length mix
              until its first FULL, at the density minimums of the
              specification: IPv4 on two banks (``v4``), two-way IPv6 on three
@@ -157,7 +167,8 @@ top_walk     Directed walks built from the specification's skew so that
              chains of four-way and two-way entries that walk every depth
              from 0 to 8 and fail one past (``top_walk_chain``,
              ``top_walk_chain_two_way``). Checks the 19-cycle and 304-cycle
-             bounds per copy.
+             bounds per copy. ``top_walk_fail_reads`` runs the failing walk
+             again and also requires all 9 reads of a walk to depth 8.
 top_corner   Expansion onto more-specific routes and its deletion, one prefix
              in 64 VRFs, searches while a route is rewritten, /0 /32 /127
              /128 routes, both defaults in one VRF and the delete of one,
@@ -223,8 +234,7 @@ top_copies_* Copies that commands must still find, each case at both sizes
              copy wins the tie. After MODIFY both must read back with the new
              next hop, each in its own format, and a search of the prefix
              must return it. After DELETE both must read back empty and the
-             search must miss. Every one of these runs fails on the present
-             design (see the known issues).
+             search must miss.
 top_ecc      Use case 4. Single-bit flips in slots holding IPv4 and IPv6
              routes, alone and several at once across banks, and in both
              default tables, each repaired within 4,096 cycles with the flag
@@ -305,9 +315,10 @@ top_hard     Hard faults. ``top_hard_disabled`` flips and sticks bits in both
              progress fails within that time, however long the run. The
              harness's own wait for its oldest open command (400,000 cycles
              by default) is raised to the same sum, and the flush checker
-             bounds each set at 80,376 cycles (17 transactions of 4,728). The
-             test writes its progress every 50 operations and every 100,000
-             cycles of an open flush.
+             bounds each set at 80,376 cycles (17 transactions of 4,728), or
+             2,280 at the reduced size (3 of 760). The test writes its
+             progress every 50 operations and every 100,000 cycles of an open
+             flush.
 top_stuck    Stuck slots. One bit of a slot that searches read in most cycles
              sticks a third of the way into a run of inserts, deletes and
              modifies of other rows under saturating searches. The same
@@ -424,12 +435,13 @@ requirements.
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
-Each unit with logic of its own has a testbench in ``dv/unit/<unit>``, with
-expected values from a model in the testbench. Among them, ``sched`` drives
-the four maintenance agents as random transaction generators up to their
-longest transactions, with full, random, gapped and no search load, sweeps,
-resets and a flood of repair transactions, and checks every grant wait against
-the bound it computes from the turn rule. ``ecc`` covers both default entries
+Every unit but wtn_bank, wtn_slot_pipe and ``wtn_top`` itself has a
+testbench in ``dv/unit/``, with expected values from a model in the
+testbench. Those three are driven only by the top-level tests. Among the
+benches, ``sched`` drives the four maintenance agents as random transaction
+generators up to their longest transactions, with full, random, gapped and no
+search load, sweeps, resets and a flood of repair transactions, and checks
+every grant wait against the bound it computes from the turn rule. ``ecc`` covers both default entries
 of a VRF found by one read, a default queue with one free place, and the scrub
 rate under a continuous repair load, below and above the rate at which a repair
 and a scrub read fit in one tick. ``csr`` checks every register rule of the
@@ -545,18 +557,16 @@ starts from empty banks and takes any IPv4 INSERT, DELETE and MODIFY, and
 within its depth one INSERT completes and the next command starts.
 slot_leak_resident starts with R committed and runs DELETEs of R, so a DELETE
 completes inside the depth and the banks are then checked to hold no copy of
-R. On the RTL of release 1.0 it passed all 26 steps in about 29 minutes under
-``make formal-long``'s limit of an hour, steps 24 and 25, the first in which
-the DELETE can have completed, taking 9 and 16 minutes, so the DELETE half of
-the property was proved there for a one-copy R within that depth. On a copy of
+R. On the RTL of release 1.0 it passed all 26 steps, so the DELETE half of
+the property was proved there for a one-copy R within that depth. Steps 24
+and 25 are the first in which the DELETE can have completed. On a copy of
 the RTL whose DELETE leaves the entry in place, the same run with its first 23
 steps skipped fails at step 24 within a minute. The cycles given were found by
 cover runs with smtbmc yices, run by hand.
 
 From empty banks, an INSERT of R and then a DELETE of R need about 48
 cycles, because the DELETE's header is taken at cycle 25 and a DELETE takes 23
-cycles from its header. That is past both depths, and the known issues (Proof
-limits) give how far such a trace was taken.
+cycles from its header. That is past both depths.
 
 The leak checker asserts both properties in every test that binds it. Each
 written entry must be a committed route or one in flight. Each committed key
@@ -589,20 +599,23 @@ inverted condition, and a complemented right side where no other operator
 fits. ``shuf`` picks the lines and then each line's operator from a random
 stream keyed by a fixed seed, so a draw repeats from the same sources.
 
-The table holds 86 rows. The first draw took 30 lines from all units pooled,
-half of them control lines (m01 to m30), and four rows followed the walk and
-the sequencer when they were split out of the insert engine (m31 to m34). The
-second draw (``--per-unit``, m35 to m64) shared 30 lines among the units. Every
-unit file of more than 100 lines first got the rows it lacked to hold two in
-the table, and the rest went to the units furthest below their share of the
-table by lines of logic, again half control. A third draw of two lines
-(``scripts/mutants_draw.py 2 --per-unit``) gave the stuck-slot unit
-(wtn_ecc_stuck) one control and one data row (m65 and m66), because every
-other unit file of more than 100 lines already held two rows. The ACL leaf
-units have 20 rows from a draw of their own over their thirteen files
-(``scripts/mutants_draw.py 20 --per-unit``, m67 to m86, 10 control and 10
-data). ``scripts/mutants.py --check`` applies each row and elaborates its test
-with slang, without running it.
+The table holds 86 rows:
+
+* m01 to m30, a draw of 30 lines from all units pooled, half of them control
+  lines,
+* m31 to m34, rows that followed the walk and the sequencer when they were
+  split out of the insert engine,
+* m35 to m64, a draw of 30 lines shared among the units (``--per-unit``),
+* m65 and m66, a draw of two (``scripts/mutants_draw.py 2 --per-unit``) that
+  gave wtn_ecc_stuck one control and one data row,
+* m67 to m86, a draw of 20 over the thirteen files of the ACL leaf units
+  (``scripts/mutants_draw.py 20 --per-unit``), 10 control and 10 data.
+
+With ``--per-unit`` every unit file of more than 100 lines first gets the rows
+it lacks to hold two in the table, and the rest go to the units furthest below
+their share of the table by lines of logic, half of them control lines.
+``scripts/mutants.py --check`` applies each row and elaborates its test with
+slang, without running it.
 
 A row leaves the table only if it does not build or its line is gone, and a
 later draw only adds rows. When another change moves a line, its row follows
@@ -669,9 +682,11 @@ Last run                         Rows                               RTL
 Every row outside CI hits a line unchanged since its last run, by ``git
 blame``, apart from m40 and m59, whose lines the ACL change edited. Those two
 have not been run on their present lines. The units around the other lines
-have changed since their runs (the ACL search path, the reset of the
-compare's error counts and the rewrite of every matching entry of a row), and
-their outcomes are those of the RTL named above.
+have changed since their runs, and their outcomes are those of the RTL named
+above. The changes are the ACL search path, the reset of the compare's error
+counts, the rewrite of every matching entry of a row, and the copy rule,
+which added the insert's check of every copy, OVF_UPDATE and the reach of
+DELETE and MODIFY into every bank of the family.
 
 ``scripts/mutant_equiv.py`` proves a surviving row equivalent with eqy. The
 gold side is the unit from ``rtl/`` and the gate side the mutated copy, each
@@ -712,11 +727,10 @@ built the tests (``MUTANT_COVERAGE=1``), and the runner lets one build of each
 test finish before the other rows of that test start. A copy then compiles
 again only the few C++ files that its row changes and takes the rest from the
 compiler cache of the test run. In the last ``.ci/run`` the 35 rows gave 34
-caught and 1 proved equivalent (m55), each row took 3 to 113 CPU seconds, and
-the run took 14.0 CPU minutes with the baselines. The rows on
-``top_lookup_reduced``, ``top_ecc_reduced``, ``top_mgmt``, ``cmp_full`` and
-``engines_full`` and the other engines rows run with ``make mutants
-MUTANT_IDS=all``.
+caught and 1 proved equivalent (m55), and each row took 3 to 113 CPU
+seconds. The rows on ``top_lookup_reduced``, ``top_ecc_reduced``,
+``top_mgmt``, ``cmp_full`` and ``engines_full`` and the other engines rows
+run with ``make mutants MUTANT_IDS=all``.
 
 Cover points
 ------------
@@ -727,7 +741,8 @@ counted in the coverage data of each ``make test`` run (Verilator's
 unit, each bound in ``dv/checkers/wtn_bind.sv``: ``wtn_cover_top_chk`` on
 ``wtn_top``, ``wtn_cover_ins_chk`` on ``wtn_ins``, ``wtn_cover_del_chk`` on
 ``wtn_del``, ``wtn_cover_cmd_chk`` on ``wtn_cmd`` and ``wtn_cover_ecc_chk`` on
-``wtn_ecc``. Each point is written out on its own line, because Verilator
+``wtn_ecc``. The unit checkers hold a few points of their own, listed below
+the table. Each point is written out on its own line, because Verilator
 merges the copies of a cover property in a generate loop into one count. The
 harness still prints its own counts of result kinds and stalled handshakes at
 the end of every test.
@@ -822,7 +837,12 @@ back-to-back bank reads, a forced maintenance cycle, a long grant wait, a
 spent repair turn, the repair agent held, a full result credit, a checked
 move and a checked occupancy) are hit by most reduced top-level tests. The
 overflow checker's point, one OVF_UPDATE emptying two entries, is hit by
-ovf_reduced and top_copies_ovf_twice_delete_reduced.
+ovf_reduced and top_copies_ovf_twice_delete_reduced. The flush checker has
+two points (a set read again during a flush, and a fault that the flush
+reports) and the ACL overflow checker four (an update that matches several
+entries, a flush that finds entries of its table, a write in the cycle after
+a search, and a search that matches more than one entry). All of these are
+among the 228 points of Coverage.
 
 Coverage
 --------
@@ -915,7 +935,7 @@ the two chain walks, the ``engines_full``, ``cmp_full``, ``ovf_full``,
 acl_class, acl_rule, acl_ovf and acl_key, whose full-size runs CI keeps
 because the ACL mutant rows use them), and the runs on other seeds below.
 Every test of FULL_TOP_TESTS has its reduced run in ``make test``, apart from
-the four-way fill, which has none.
+the four-way fill and top_copies_other_class_v6, which have none.
 
 Every test runs on seed 1, which ``scripts/run_test.sh`` passes as
 ``+verilator+seed+1``. ``make regress`` also runs the random full-size
@@ -1531,10 +1551,11 @@ ACL_OCC and ACL_OVF_COUNT            use case 5      equal to the backdoor  with
 ACL cover points
 ~~~~~~~~~~~~~~~~
 
-The ACL points will join the checkers of ``dv/checkers/wtn_cover_chk.sv``,
-each written out on its own line as now. None of them is written yet. The
-last column names the present test that should hit each point, or the planned
-case (above) that will.
+The ACL points below will join the checkers of
+``dv/checkers/wtn_cover_chk.sv``, each written out on its own line as now,
+and none of them is written yet. Only the four points of the ACL overflow
+checker (Cover points) are in place. The last column names the present test
+that should hit each point, or the planned case (above) that will.
 
 ====================================== ============= ============================================ ==================================
 Point                                  Checker       Counted when                                 Hit by
