@@ -25,7 +25,7 @@ TESTS :=
 include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
 
 # Tests that make test (and so CI) leaves to make regress, to keep CI within
-# its time. Each has a cheaper sibling in make test:
+# its time. All but two have a cheaper sibling in make test:
 # - top_smoke has a full-size build of its own, and CI runs top_smoke_reduced;
 # - the full-size churn, floods, fills and hard-fault churn run for minutes
 #   each; their reduced runs stay (the four-way fill has none);
@@ -36,8 +36,10 @@ include $(sort $(wildcard dv/unit/*/test.mk dv/tests/*/test.mk))
 # - the random full-size top-level tests on seeds 2 and 3 (SEED_TESTS);
 # - every top-level test on the full-size build of dv/tests/top_tests
 #   (FULL_TOP_TESTS), because that build for coverage costs about 45 CPU
-#   minutes, and each runs in CI on the reduced build; the full-size walks
-#   keep a build of their own in CI for the cover points of long walks;
+#   minutes, and each but top_fill_v6l and top_copies_other_class_v6 runs
+#   in CI on the reduced build (four-way entries need four ways); the
+#   full-size walks keep a build of their own in CI for the cover points of
+#   long walks;
 # - the full-size ACL insert and delete benches, beside their reduced runs.
 FULL_TOP_TESTS = $(foreach test,$(TESTS),$(if $(filter top_tests,$($(test)_BUILD)),$(test)))
 REGRESS_ONLY := $(FULL_TOP_TESTS) acl_ins acl_del \
