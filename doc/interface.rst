@@ -294,23 +294,24 @@ several copies is checked copy by copy before anything is written, so a
 present route stays visible to searches throughout an INSERT that completes
 EXISTS.
 
-Bounds. One copy of a route uses at most 19 maintenance cycles (9 reads and 9
-writes for a walk of 8 moves, and one cycle for the pending register of a
-multi-copy route). Under saturating search load one copy completes within 304
-cycles of its first maintenance cycle. A route of n > 1 copies first reads
-every copy, up to 8 reads to a transaction, so its check takes n maintenance
-cycles in ceil(n/8) transactions. It then uses at most 20n maintenance cycles
-in at most 2n transactions, the worst case being a last copy that finds no
-room after every earlier copy walked 8 deep, followed by the removal of the
-placed copies (a read and a write each). A single-copy route has no check and
-uses at most 20 maintenance cycles in at most 2 transactions. DELETE and
-MODIFY use one transaction per copy: a read and then a write or an empty
-cycle, one overflow update when the overflow store holds the route, and a
-further read and write for every extra bank, of any class of the route's
-family, in which WRITE_SLOT has stored the same copy. Here n is the number of
-copies, also for an expanded route that went to the overflow store because a
-copy found no room, and 1 for a route that no enabled class covers, that would
-need more than 256 copies, or that goes to the default table.
+Bounds. The transaction of one copy of a route uses at most 19 maintenance
+cycles (9 reads and 9 writes for a walk of 8 moves, and one cycle for the
+pending register of a multi-copy route). Under saturating search load one copy
+completes within 304 cycles of its first maintenance cycle. A route of n > 1
+copies first reads every copy, up to 8 reads to a transaction, so its check
+takes n maintenance cycles in ceil(n/8) transactions. It then uses at most 20n
+maintenance cycles in at most 2n transactions, the worst case being a last
+copy that finds no room after every earlier copy walked 8 deep, followed by
+the removal of the placed copies (a read and a write each). A single-copy
+route has no check and uses at most 20 maintenance cycles in at most 2
+transactions. DELETE and MODIFY use one transaction per copy: a read and then
+a write or an empty cycle, one overflow update when the overflow store holds
+the route, and a further read and write for every extra bank, of any class of
+the route's family, in which WRITE_SLOT has stored the same copy. Here n is
+the number of copies, also for an expanded route that went to the overflow
+store because a copy found no room, and 1 for a route that no enabled class
+covers, that would need more than 256 copies, or that goes to the default
+table.
 
 The maintenance requesters take turns: repair and scrub, the default-table
 access of DEF_CMD, the insert engine and the delete engine. Each turn is one
@@ -346,8 +347,11 @@ DELETE or MODIFY, copies repeated by WRITE_SLOT 5,208n + 48                    7
 
 These figures are the engine's wait for each of its transactions plus 16
 cycles for each of its maintenance cycles, and for DELETE and MODIFY 9 cycles
-per copy more for the response of its first read. A 256-copy INSERT during an
-unbroken flood of repairs can therefore take about 2.8 million cycles (8.6 ms).
+per copy more for the response of its first read. The constant term is 32
+cycles for passing the packet to the engine and returning the completion, and
+48 for DELETE and MODIFY, whose one overflow update takes another 16. A
+256-copy INSERT during an unbroken flood of repairs can therefore take about
+2.8 million cycles (8.6 ms).
 
 FLUSH_VRF sweeps the sets in order, one delete-engine transaction of two
 maintenance cycles at a time. In each set it reads every owned bank, clears
