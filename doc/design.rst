@@ -508,9 +508,12 @@ fewer reads and the closing NOP). wtn_del's longest is 2 x NUM_BANKS + 1
 slots, for a copy that WRITE_SLOT has stored in every bank. The grant waits of
 the maintenance agents section are built on these two lengths. A route of
 n > 1 copies needs at most 21n slots in 2n + ceil(n / 8) transactions: n for
-the check, then 18n + 2 for its placements with the pending set and clear,
-or, when the last copy fails, 9 for its walk reads, a read and a write per
-placed copy and the overflow write. A single-copy route needs at most 20.
+the check, then 18n + 2 for its placements with the pending set and clear.
+When the last copy fails, the check is followed by 18(n - 1) slots for the
+earlier copies, the pending set, 9 walk reads and the closing NOP of the
+failed copy, a read and a write to remove each placed copy, the overflow write
+and the slot that clears the pending register, so the route needs 21n - 7. A
+single-copy route needs at most 20.
 
 Unit ports
 ----------
@@ -1818,7 +1821,7 @@ Cost
 ~~~~
 
 The figures are generic Yosys cells and flops, comparable with the table of
-Where the cells go in the sign-off document. The new logic was sized from the
+Where the cells go in the physical sign-off. The new logic was sized from the
 sketches above, scaled by instance count, and the carried fields and
 registers by their widths. They are estimates to plan the layout runs with,
 not measurements of the RTL. Mapped to ASAP7 the sketches took 0.67 to 0.88 of
