@@ -347,9 +347,10 @@ DELETE or MODIFY, copies repeated by WRITE_SLOT 5,208n + 48                    7
 
 These figures are the engine's wait for each of its transactions plus 16
 cycles for each of its maintenance cycles, and for DELETE and MODIFY 9 cycles
-per copy more for the response of its first read. The constant term is 32
-cycles for passing the packet to the engine and returning the completion, and
-48 for DELETE and MODIFY, whose one overflow update takes another 16. A
+per copy more for the response of its first read. The constant term is an
+allowance of 32 cycles for the packet's way to the engine and the
+completion's way out, and 48 for DELETE and MODIFY, whose one overflow update
+takes another 16. A
 256-copy INSERT during an unbroken flood of repairs can therefore take about
 2.8 million cycles (8.6 ms).
 
