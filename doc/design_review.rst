@@ -196,8 +196,8 @@ R34       Two IPv4 classes on different banks. WRITE_SLOT stores  medium   a cop
           class and left it.                                               present
 R35       A two-copy route whose copy 0 WRITE_SLOT has            high     every copy is read, eight to a transaction,   top_copies_exists_lost,
           emptied, or a double-bit error has made unmatchable,             before the pending register is raised, and    top_copies_exists_poison,
-          is inserted again. The pending register rose after               a find ends the insert EXISTS with nothing    engines
-          copy 0's check, so the resident copy 1 was hidden                written
+          is inserted again. The pending register rose after               a find ends the insert EXISTS with nothing    top_copies_exists_group,
+          copy 0's check, so the resident copy 1 was hidden                written                                       engines
           from about 90 searches while the insert rolled back
           and ended EXISTS.
 R36       An expanded route that a copy's failure sent to the     low      the bound counts such a route as its number   top_flood (bound per

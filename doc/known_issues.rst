@@ -203,6 +203,13 @@ Weaknesses
   writes a route entry while an insert runs, so no top-level test reaches
   it. The engine bench reaches the roll-back by changing a row between the
   check and the placement.
+- The rows and the overflow store of the top_copies cases hold only the
+  route under test, so a row write or overflow update that also changed an
+  unrelated entry would pass there. The overflow checker's update_untouched
+  assertion and the overflow bench cover the overflow store, and no test
+  covers a bank row.
+- For an overflow entry that an update matches, the overflow checker checks
+  the new next hop or the emptying, not that its other fields are kept.
 - DELETE and MODIFY do not reach an entry that WRITE_SLOT stores at a row
   that no copy address of the route gives, in a bank whose class has a
   longer P than the route's length and its own class's P (interface

@@ -234,7 +234,20 @@ top_copies_* Copies that commands must still find, each case at both sizes
              copy wins the tie. After MODIFY both must read back with the new
              next hop, each in its own format, and a search of the prefix
              must return it. After DELETE both must read back empty and the
-             search must miss.
+             search must miss. other_class_split_modify and
+             other_class_split_delete repeat the other-class cases on two
+             classes of different index ends, so the copy sits at the set and
+             in the format of the bank's own class, which differ from those of
+             the route's class. Full size: [8,19] with P = 19 on bank 0 and
+             [20,32] with P = 20 on banks 1 and 2, with a /24. Reduced size:
+             [1,4] with P = 4 on bank 0 and [5,8] with P = 5 on bank 1, with a
+             /7. exists_group inserts a 16-copy route again after WRITE_SLOT
+             has emptied copies 0 to 7, so that only the second transaction
+             of check reads finds it, with searches of copy 8 throughout.
+             Every MODIFY, DELETE and second INSERT of these cases runs under
+             back-to-back searches of the route, each result checked against
+             the model, and a case fails if no search was accepted while the
+             command ran.
 top_ecc      Use case 4. Single-bit flips in slots holding IPv4 and IPv6
              routes, alone and several at once across banks, and in both
              default tables, each repaired within 4,096 cycles with the flag

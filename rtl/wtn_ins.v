@@ -695,9 +695,9 @@ module wtn_ins #(
         if ((copy_reg == {COPY_BITS{1'b0}}) && exists_reg) begin
           plan_status = ST_EXISTS;
         end else if (exists_reg) begin
-          // Another agent's write (a WRITE_SLOT, say) can put a copy in
-          // between the check and this placement. We take out the copies
-          // placed so far.
+          // A copy that appeared after the check phase. No other agent
+          // writes route entries while an insert runs, so this is a
+          // fallback. We take out the copies placed so far.
           plan_late_exists = 1'b1;
           plan_step = STEP_ROLL_START;
         end else if (multi && !pending_reg) begin
