@@ -206,8 +206,9 @@ Weaknesses
 - The rows and the overflow store of the top_copies cases hold only the
   route under test, so a row write or overflow update that also changed an
   unrelated entry would pass there. The overflow checker's update_untouched
-  assertion and the overflow bench cover the overflow store, and no test
-  covers a bank row.
+  assertion covers the overflow store. For bank rows, the random tests
+  compare every search with the model, but they store no second copy of a
+  route in one row.
 - For an overflow entry that an update matches, the overflow checker checks
   the new next hop or the emptying, not that its other fields are kept.
 - DELETE and MODIFY do not reach an entry that WRITE_SLOT stores at a row
