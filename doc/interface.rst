@@ -667,13 +667,16 @@ n   Counter        Counts
 2   ERR_RESULTS    results with error set
 3-8 CMD_*          completions with status 0 to 5
 9   MAINT_CMD      maintenance cycles used by commands
-10  CORRECTED      single-bit errors seen (slot reads)
-11  UNCORRECTABLE  double-bit errors seen
+10  CORRECTED      single-bit errors seen by bank slot reads
+11  UNCORRECTABLE  double-bit errors seen by bank slot reads
 12  DROPPED        error reports dropped on a full repair queue
 13  SCRUB_PASSES   scrub passes completed
 14  REPAIRS        rows rewritten by repair
 15  STUCK          slots entered in a stuck list
 === ============== ==================================================
+
+Errors in default entries are repaired and enter the fault queue like those
+of bank slots, but CORRECTED and UNCORRECTABLE do not count them.
 
 Access timing
 ~~~~~~~~~~~~~

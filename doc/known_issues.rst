@@ -209,6 +209,14 @@ Weaknesses
   assertion covers the overflow store. For bank rows, the random tests
   compare every search with the model, but they store no second copy of a
   route in one row.
+- The one-edge resets of top_reset_edge come with route searches, one
+  DELETE or MODIFY and error reports in flight. No ACL search, DEF_CMD,
+  FAULT_POP or CNT_CLEAR is in flight at them, nor a stuck-slot report or a
+  lost fault-queue entry, so the counters and IRQ_STATUS bits of those
+  events are checked after a reset only as the random power-up state leaves
+  them. The power-up case offers no access in the first cycle after reset.
+  SCRUB_PASSES is read late enough to see an early pass only at the reduced
+  size.
 - For an overflow entry that an update matches, the overflow checker checks
   the new next hop or the emptying, not that its other fields are kept.
 - DELETE and MODIFY do not reach an entry that WRITE_SLOT stores at a row

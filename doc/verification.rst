@@ -362,8 +362,13 @@ top_reset    Reset with searches, commands and stalled outputs in flight, and
              single-bit error, empty IPv4 slots and empty default entries a
              double-bit error and the default entries that hold a route a
              single-bit error. Once COUNTER CORRECTED has moved, the
-             one-edge reset comes under saturating searches, deletes and
-             modifies, so that reads with errors are in flight. In alternate
+             one-edge reset comes under saturating searches with a DELETE or
+             MODIFY running, so that reads with errors are in flight. After
+             the register checks the round makes the fault-queue head's
+             double-bit error and an already repaired single-bit flip again
+             and searches them. The double-bit slot must enter the fault
+             queue again and the flip must be repaired as a fresh one, so no
+             list or remembered slot survives the reset. In alternate
              rounds every input stays idle after it and the registers are
              read as at power-up. In the others a search, a command and a
              STATUS read are offered in the first cycle after the reset. The

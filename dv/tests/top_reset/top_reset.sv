@@ -262,10 +262,18 @@ module top_reset;
   // default entries that hold a route, double-bit errors in empty slots of
   // IPv4 banks and in empty default entries, so that every search in flight
   // reads errors of both kinds
+  // The single-bit flip of each route-bank row, by model row number
+  int flip_way[int];
+  int flip_bit[int];
+  bit [SLOT_BITS-1:0] flip_clean[int];
+
   task automatic inject_errors();
     int single, double;
     single = 0;
     double = 0;
+    flip_way.delete();
+    flip_bit.delete();
+    flip_clean.delete();
     @(negedge tb_top_tests.h.clk);
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (tb_top_tests.h.bank_owner[b] < 0) continue;
@@ -286,7 +294,10 @@ module top_reset;
             break;
           end
         end
-        row[way*SLOT_BITS+$urandom_range(SLOT_BITS-1)] ^= 1'b1;
+        flip_way[b*SETS+set] = way;
+        flip_bit[b*SETS+set] = $urandom_range(SLOT_BITS - 1);
+        flip_clean[b*SETS+set] = row[way*SLOT_BITS+:SLOT_BITS];
+        row[way*SLOT_BITS+flip_bit[b*SETS+set]] ^= 1'b1;
         single++;
         tb_top_tests.h.bd_write_row(b, set, row);
 
@@ -552,6 +563,163 @@ module top_reset;
                                     search_at - edge_release, cmd_at - edge_release, FIRST_READY));
   endtask
 
+  // Slots that the reset must forget, noted just before it: the head of the
+  // fault queue, which is also in the known-poison list, and a single-bit
+  // slot that repair has already corrected
+  fault_entry_t noted_fault;
+  int noted_row;
+  int noted_way;
+  int noted_bit;
+
+  task automatic note_slots(string phase);
+    logic [31:0] head;
+    int repaired[$];
+    int reads;
+    tb_top_tests.h.read_ok(REG_FAULT_HEAD, head);
+    noted_fault = fault_of(head);
+    if (!head[31] || noted_fault.kind != FAULT_UNCORR)
+      tb_top_tests.h.fail($sformatf("%s: FAULT_HEAD %08h before the reset, an UNCORR entry wanted",
+                                    phase, head));
+    reads = 0;
+    @(negedge tb_top_tests.h.clk);
+    foreach (flip_way[r]) begin
+      bit [ROW_BITS-1:0] row;
+      tb_top_tests.h.bd_read_row(r / SETS, r % SETS, row);
+      if (row[flip_way[r]*SLOT_BITS+:SLOT_BITS] == flip_clean[r]) repaired.push_back(r);
+      if (++reads % 1024 == 0) @(negedge tb_top_tests.h.clk);
+    end
+    noted_row = -1;
+    if (repaired.size() == 0)
+      tb_top_tests.h.fail($sformatf("%s: no single-bit flip repaired before the reset", phase));
+    else begin
+      noted_row = repaired[$urandom_range(repaired.size() - 1)];
+      noted_way = flip_way[noted_row];
+      noted_bit = flip_bit[noted_row];
+    end
+  endtask
+
+  // A search address that reads the given row of a bank or default entry
+  task automatic search_for(int bank, int set, output bit family, output int vrf,
+                            output addr_t addr);
+    int rows[$];
+    if (bank >= NUM_BANKS) begin
+      family = bank - NUM_BANKS;
+      vrf = set;
+      addr = random_addr(family);
+      return;
+    end
+    family = tb_top_tests.h.bank_owner[bank] >= FAMILY_CLASSES;
+    for (int tries = 0; tries < 1_000_000; tries++) begin
+      vrf = $urandom_range(3);
+      addr = random_addr(family);
+      tb_top_tests.h.model.search_rows(family, vrf, addr, rows);
+      foreach (rows[i]) if (rows[i] == bank * SETS + set) return;
+    end
+    tb_top_tests.h.fail($sformatf("no search address reads bank %0d set %0d", bank, set));
+  endtask
+
+  // After the reset the same two faults are made again. The sweeps wrote
+  // both slots since they were listed or remembered, so the double-bit slot
+  // must enter the fault queue again and the single-bit slot must be
+  // repaired as a fresh flip, not listed as stuck.
+  localparam int REPAIR_LIMIT = 4096;
+
+  task automatic faults_after_reset(string phase);
+    bit [ROW_BITS-1:0] row;
+    bit [DEF_BITS-1:0] entry, def_clean;
+    bit [SLOT_BITS-1:0] slot_clean;
+    bit fault_family, flip_family;
+    int fault_vrf, flip_vrf, first, start;
+    addr_t fault_addr, flip_addr;
+    logic [31:0] stat, head, value;
+    bit single, repaired;
+    layout();
+    tb_top_tests.h.configure();
+    tb_top_tests.h.ecc_mode = 1;
+    single = noted_row >= 0 && !(noted_row == noted_fault.bank * SETS + noted_fault.set &&
+                                 noted_way == noted_fault.way);
+
+    @(negedge tb_top_tests.h.clk);
+    first = $urandom_range(SLOT_BITS - 1);
+    if (noted_fault.bank < NUM_BANKS) begin
+      tb_top_tests.h.bd_read_row(noted_fault.bank, noted_fault.set, row);
+      row[noted_fault.way*SLOT_BITS+first] ^= 1'b1;
+      row[noted_fault.way*SLOT_BITS+(first+1+$urandom_range(SLOT_BITS-2))%SLOT_BITS] ^= 1'b1;
+      tb_top_tests.h.bd_write_row(noted_fault.bank, noted_fault.set, row);
+    end else begin
+      tb_top_tests.h.bd_read_def(noted_fault.bank - NUM_BANKS, noted_fault.set, def_clean);
+      entry = def_clean;
+      first = $urandom_range(DEF_BITS - 1);
+      entry[first] ^= 1'b1;
+      entry[(first+1+$urandom_range(DEF_BITS-2))%DEF_BITS] ^= 1'b1;
+      tb_top_tests.h.bd_write_def(noted_fault.bank - NUM_BANKS, noted_fault.set, entry);
+    end
+    if (single) begin
+      tb_top_tests.h.bd_read_row(noted_row / SETS, noted_row % SETS, row);
+      slot_clean = row[noted_way*SLOT_BITS+:SLOT_BITS];
+      row[noted_way*SLOT_BITS+noted_bit] ^= 1'b1;
+      tb_top_tests.h.bd_write_row(noted_row / SETS, noted_row % SETS, row);
+    end
+
+    $display("[%0d] %s: double-bit error again in bank %0d set %0d way %0d, single-bit in row %0d way %0d bit %0d",
+             tb_top_tests.h.cycle, phase, noted_fault.bank, noted_fault.set, noted_fault.way,
+             single ? noted_row : -1, noted_way, noted_bit);
+    search_for(noted_fault.bank, noted_fault.set, fault_family, fault_vrf, fault_addr);
+    if (single) search_for(noted_row / SETS, noted_row % SETS, flip_family, flip_vrf, flip_addr);
+    for (int i = 0; i < 4; i++) begin
+      tb_top_tests.h.search_now(fault_family, fault_vrf, fault_addr);
+      if (single) tb_top_tests.h.search_now(flip_family, flip_vrf, flip_addr);
+    end
+
+    start = tb_top_tests.h.cycle;
+    do begin
+      repeat (32) @(posedge tb_top_tests.h.clk);
+      tb_top_tests.h.read_ok(REG_FAULT_STAT, stat);
+      repaired = 1;
+      if (single) begin
+        @(negedge tb_top_tests.h.clk);
+        tb_top_tests.h.bd_read_row(noted_row / SETS, noted_row % SETS, row);
+        repaired = row[noted_way*SLOT_BITS+:SLOT_BITS] == slot_clean;
+      end
+    end while ((stat[4:0] == 0 || !repaired) && tb_top_tests.h.cycle - start < REPAIR_LIMIT + 256);
+    tb_top_tests.h.quiesce();
+
+    tb_top_tests.h.read_ok(REG_FAULT_HEAD, head);
+    if (stat != 1 || head != {1'b1, 2'(FAULT_UNCORR), 5'(noted_fault.bank), 8'(noted_fault.way),
+                              16'(noted_fault.set)})
+      tb_top_tests.h.fail($sformatf("%s, after the reset: FAULT_STAT %08h FAULT_HEAD %08h, expected one UNCORR entry of bank %0d set %0d way %0d as before it",
+                                    phase, stat, head, noted_fault.bank, noted_fault.set,
+                                    noted_fault.way));
+    if (!repaired)
+      tb_top_tests.h.fail($sformatf("%s, after the reset: bank %0d set %0d way %0d bit %0d not repaired within %0d cycles",
+                                    phase, noted_row / SETS, noted_row % SETS, noted_way, noted_bit,
+                                    REPAIR_LIMIT));
+    read_expect(phase, "COUNTER STUCK", REG_CNT_BASE + 12'(4 * CNT_STUCK), 0);
+    read_expect(phase, "COUNTER DROPPED", REG_CNT_BASE + 12'(4 * CNT_DROPPED), 0);
+    read_expect(phase, "IRQ_STATUS", REG_IRQ_STATUS, 1);
+    tb_top_tests.h.read_ok(REG_CNT_BASE + 12'(4 * CNT_ERR_RESULTS), value);
+    if (value == 0) tb_top_tests.h.fail($sformatf("%s: ERR_RESULTS 0 after searches of a double-bit slot", phase));
+
+    // A default entry is not a slot, so only a bank slot is counted here
+    tb_top_tests.h.read_ok(REG_CNT_BASE + 12'(4 * CNT_UNCORR), value);
+    if (noted_fault.bank < NUM_BANKS && value == 0)
+      tb_top_tests.h.fail($sformatf("%s: UNCORRECTABLE 0 after a double-bit read", phase));
+    if (single) begin
+      tb_top_tests.h.read_ok(REG_CNT_BASE + 12'(4 * CNT_REPAIRS), value);
+      if (value == 0) tb_top_tests.h.fail($sformatf("%s: REPAIRS 0 after a repaired flip", phase));
+    end
+
+    // Leave the next round an empty fault queue, clean default entries and
+    // a disabled engine
+    tb_top_tests.h.write_ok(REG_FAULT_POP, 1);
+    if (noted_fault.bank >= NUM_BANKS) begin
+      @(negedge tb_top_tests.h.clk);
+      tb_top_tests.h.bd_write_def(noted_fault.bank - NUM_BANKS, noted_fault.set, def_clean);
+    end
+    tb_top_tests.h.disable_engine();
+    tb_top_tests.h.ecc_mode = 0;
+  endtask
+
   // DELETE or MODIFY of a committed route. Inserts are left out while slots
   // hold double-bit errors, because the model cannot tell which rows have room.
   task automatic edge_update();
@@ -601,6 +769,13 @@ module top_reset;
     repeat (20) @(posedge tb_top_tests.h.clk);
     check_reset_state("power-up", zero);
 
+    // A scrub state left from before the reset would end a pass early. The
+    // wait is cheap only at the reduced size.
+`ifdef WTN_REDUCED
+    while (tb_top_tests.h.cycle - edge_release < FIRST_PASS - 48) @(posedge tb_top_tests.h.clk);
+    expect_counter("power-up, late", CNT_SCRUB_PASS, 0);
+`endif
+
     // Resets in mid-traffic with errors in flight, alternately with every
     // input idle after them and with transfers in the first cycle after them
     if (which != "power")
@@ -631,6 +806,7 @@ module top_reset;
         for (int i = 0; i < 8; i++) edge_update();
         repeat (RESULT_LATENCY * 2) @(posedge tb_top_tests.h.clk);
         require_error_state(phase);
+        note_slots(phase);
         repeat ($urandom_range(20)) @(posedge tb_top_tests.h.clk);
         edge_reset(access);
         if (irq_before_reset !== 1'b1)
@@ -669,6 +845,7 @@ module top_reset;
                                           phase, tb_top_tests.h.status_count[s] - statuses[s], s,
                                           counts[CNT_CMD_STATUS+s]));
         check_reset_state(phase, counts);
+        faults_after_reset(phase);
       end
     $display("one-edge resets %0d, registers set before them %0d, registers checked against their reset values %0d",
              edge_resets, registers_set, registers_checked);
