@@ -65,10 +65,6 @@ Sign-off
   other runs. Its row in the physical sign-off (section Results) is that of the
   layout of the RTL before this change, which met every criterion with
   +239.7 ps of setup and +25.5 ps of hold slack.
-- ``make synth`` at full size has not been run on this RTL. Its figures in
-  the README and the physical sign-off are those of the RTL before the change
-  above and the overflow and delete changes that came with it. ``make
-  synth-pnr``, ``make gatesim`` and ``make gate-equiv`` were run on this RTL.
 - ``make regress``, ``make churn``, ``make fill`` and ``make flood`` have not
   been run on this RTL either. The README's figures of them come from the
   RTL of commit c03afdc, before the route commands reached every copy of a

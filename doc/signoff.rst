@@ -340,9 +340,9 @@ Results
 ==================================== ============================================ ====================
 Run                                  Measured                                     Make target
 ==================================== ============================================ ====================
-full size, whole, before placement,  657,188 cells, 885,014.7 um2, 544 macros,    ``make synth``
-RTL before the copy rule (not run     worst setup slack +634.1 ps at WC, TNS 0,
-on this RTL)                         58 minutes at a peak of 7.6 GB on two cores
+full size, whole, before placement   659,280 cells, 885,167.9 um2, 544 macros,    ``make synth``
+                                     worst setup slack +587.3 ps at WC, TNS 0,
+                                     52 minutes at a peak of 7.4 GB on two cores
 pnr size, whole, before placement    166,652 cells, 37,593.1 um2, 24 macros,      ``make synth-pnr``
                                      worst setup slack +488.2 ps at WC
                                      (``s_search_valid`` to
@@ -367,8 +367,7 @@ pnr-size netlist against the RTL     equivalent, 28,211 flop pairs and 30,238   
                                      5,400 s and proved in 1,254 s each
 ==================================== ============================================ ====================
 
-The worst paths of ``make synth`` at full size, on the RTL before the copy
-rule, are below. The first two
+The worst paths of ``make synth`` at full size are below. The first two
 cross the block's own ports, and the output delays there are those of the
 ready and data classes. The write row of wtn_slot_pipe fans out to the RAMs
 of all 16 banks, which gives its flop a long delay before buffering, and its
@@ -378,11 +377,11 @@ paths into flops.
 =============================================================== ==========
 Worst paths, full size, before placement                        Slack (ps)
 =============================================================== ==========
-``s_search_valid`` to ``s_search_ready`` through wtn_sched      +634.1
+``s_search_valid`` to ``s_search_ready`` through wtn_sched      +587.3
 ``wtn_arb`` result FIFO read pointer to ``m_result_tag``        +647.8
 ``wtn_slot_pipe`` write row to the RAM write data of every bank +917.1
-``wtn_slot_pipe`` search VRF to ``wtn_arb``, flop to flop       +1,125.4
-``s_cmd_tdata`` to the packet check of ``wtn_cmd``              +1,252.2
+``wtn_slot_pipe`` search VRF to ``wtn_arb``, flop to flop       +1,137.6
+``s_search_valid`` to the counters of ``wtn_csr``               +1,168.6
 =============================================================== ==========
 
 Every unit was laid out by ``make pnr-unit-<unit>`` on three cores, and

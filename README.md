@@ -99,7 +99,7 @@ FLUSH_ACL completes BAD_COMMAND. VERSION will read 1.1 when both are in.
 | `make fill` | the four full-size dense fills one insert at a time, for the exact occupancy of the first FULL (outside CI) |
 | `make flood` | the scrub pass at the reset rate under the full-size memory-error flood, about two million cycles (outside CI) |
 | `make budgets` | checks that the boundary budgets of `syn/constraint.sdc`, by which each unit is laid out alone, add up over every connection of `wtn_top` at the pnr size |
-| `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, 58 minutes at a peak of 7.6 GB on two cores (outside CI). `SYNTH_UNITS="wtn_cmp ..."` times units alone |
+| `make synth` | ASAP7 synthesis and OpenSTA timing at 320 MHz of the whole `wtn_top` at full size, 52 minutes at a peak of 7.4 GB on two cores (outside CI). `SYNTH_UNITS="wtn_cmp ..."` times units alone |
 | `make synth-pnr`, `make synth-units`, `make synth-units-pnr` | ASAP7 synthesis and timing of the whole design at the make pnr size, and a generic Yosys cell count of every unit at the full and the pnr size |
 | `make pnr` | the OpenROAD flow on every unit at the pnr size, `PNR_JOBS` units side by side, and `scripts/pnr_report.py` on all thirteen (outside CI) |
 | `make gatesim` | the gate-level checks of the pnr-size netlist of `make synth-pnr`: `gate-rtl` (top_smoke on the RTL as synthesis reads it), `gate-smoke` (top_smoke on the netlist, its cells as their Liberty functions, in Verilator) and `gate-reset` (Icarus, the platform's cell models, from unknown state). `make gate-equiv` runs the netlist-against-RTL check outside it |
@@ -147,7 +147,7 @@ RTL. The proof and mutant rows name the runs they come from.
 | ACL results against the reference model, both sizes | every LPM and ACL result checked, latency constant | top_acl (500 rules in 48 tables, 400 ACL operations, mixed with routes, saturating searches) and its directed, checker, overflow, flip and reset cases pass at full and reduced size, with both results at 12 cycles | `make regress` (top_acl, top_acl_directed, top_acl_checker, top_acl_ovf, top_acl_flip, top_acl_reset), `make test` (their reduced runs) |
 | Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 proofs of CI pass. `make formal-long` also proves the delete engine's limit at four banks and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes), on the RTL of release 1.0. Depths and abstractions are in the verification plan, section Proofs | `make formal`, `make formal-long` |
 | CI time | aims at half an hour | 77.4 minutes and 120.8 CPU minutes, held to two cores beside three layouts and `make gate-equiv` at a load near 15 on 8 cores, 95 passed, 0 failed (every step in the verification plan, section Continuous integration). A run on a quiet machine was not made (see the known issues) | the CI script `.ci/run` |
-| Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | on the RTL before the copy rule (not run on this RTL): 657,188 cells and 885,014.7 um2 with 544 macros, worst setup slack +634.1 ps at WC before placement (`s_search_valid` to `s_search_ready`), no failing path (worst paths in the physical sign-off, section Results) | `make synth` |
+| Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 659,280 cells and 885,167.9 um2 with 544 macros, worst setup slack +587.3 ps at WC before placement (`s_search_valid` to `s_search_ready`), no failing path (worst paths in the physical sign-off, section Results) | `make synth` |
 | Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (166,652 cells, 37,593.1 um2, 24 macros, worst setup slack +488.2 ps under the block's port budgets) passes top_smoke against the reference model (3,135 searches, 0 errors), and every control output is known 4 cycles after reset from unknown state. The netlist is proved sequentially equivalent to the RTL (28,211 flop pairs, 30,238 miter outputs, all 152 slices proved: 150 in `make gate-equiv` with GATE_TIMEOUT=1800, and the two that timed out there beside three layouts in a second run of the same command with a 5,400 s limit) | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset), `make gate-equiv` |
 | Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all thirteen units routed under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks, each meeting every criterion. wtn_ovf, wtn_del, wtn_csr and wtn_ecc, whose RTL changed, were laid out on this RTL, and wtn_cmp and wtn_key again on unchanged RTL with the same figures. The six other units keep their earlier layouts of unchanged sources. wtn_ins has not been laid out on this RTL (two layouts stopped with the machine out of memory), and its figures are those of the RTL before its check of every copy. The worst setup slack is +164.2 ps (wtn_csr, WC) and the worst hold slack +4.9 ps (wtn_bank, BC). Skew between the units and the glue of `wtn_top` are not covered (see the known issues). Every unit's figures are in the physical sign-off, section Results | `make pnr-unit-<unit>` for each unit, `scripts/pnr_report.py` (what `make pnr` runs), `make budgets` |
 
