@@ -58,13 +58,6 @@ Sign-off
   units at a boundary comes off hold or setup there. Only the assembled
   block, timed with its real clock tree, can show that the units meet
   together. That has not been done.
-- wtn_ins has not been laid out on this RTL. Its insert engine now reads
-  every copy of a route before it raises the pending register, and its
-  response port lost the overflow exact-match index. Two layouts of it were
-  stopped by the machine running out of memory in detailed routing, beside
-  other runs. Its row in the physical sign-off (section Results) is that of the
-  layout of the RTL before this change, which met every criterion with
-  +239.7 ps of setup and +25.5 ps of hold slack.
 - ``make regress``, ``make churn``, ``make fill`` and ``make flood`` have not
   been run on this RTL either. The README's figures of them come from the
   RTL of commit c03afdc, before the route commands reached every copy of a

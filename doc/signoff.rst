@@ -386,24 +386,20 @@ Worst paths, full size, before placement                        Slack (ps)
 
 Every unit was laid out by ``make pnr-unit-<unit>`` on three cores, and
 ``scripts/pnr_report.py``, which is what ``make pnr`` runs, read the figures
-below. Every unit meets every criterion. wtn_ovf, wtn_del, wtn_csr and
-wtn_ecc, whose RTL or response port changed with the copy rule of the route
-commands, were laid out on this RTL, two or three at a time beside other
-runs, so their minutes are longer than a layout alone would take. wtn_cmp
-and wtn_key were laid out again on unchanged RTL beside them and gave the
-same slack, area and counts as before. wtn_sched, wtn_bank, wtn_cmd, wtn_arb,
-wtn_slot_pipe and wtn_acl_ovf keep the figures of their last layouts, since
-their sources are unchanged apart from ``wtn_defs.vh``, whose new operation
-code, new constant and shorter response layout they do not use. The wtn_ins
-row is that of the RTL before its check of every copy, because its layouts
-on this RTL were stopped by the machine running out of memory (see the known
-issues). Slack is in
-ps, area is that of the cells and macros, the minutes are the summed wall time
-of the flow's steps and the peak is the largest memory of any step. The hold
-repair of wtn_arb and wtn_bank aims 20 ps past zero (``syn/config.mk``),
-because at the flow's default margin their BC hold after routing ends a few
-ps below zero, on inputs timed from a flop's clock pin that the tree reaches
-before their macros.
+below. Every unit meets every criterion. wtn_ins, wtn_ovf, wtn_del, wtn_csr,
+wtn_ecc, wtn_cmp and wtn_key were laid out on the RTL of commit 90ba611, whose
+``rtl/`` differs from this tree's in comments and white space only, two or
+three at a time beside other runs, so their minutes are longer than a layout
+alone would take. wtn_sched, wtn_bank, wtn_cmd, wtn_arb, wtn_slot_pipe and
+wtn_acl_ovf were laid out on the RTL of commit 0de83ef. Their sources have not
+changed since apart from ``wtn_defs.vh``, whose new operation code, new
+constant and shorter response layout they do not use. Slack is in ps, area is
+that of the cells and macros, the minutes are the summed wall time of the
+flow's steps and the peak is the largest memory of any step. The hold repair
+of wtn_arb and wtn_bank aims 20 ps past zero (``syn/config.mk``), because at
+the flow's default margin their BC hold after routing ends a few ps below
+zero, on inputs timed from a flop's clock pin that the tree reaches before
+their macros.
 
 ============= =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== ===========
 Unit          Area um2    Util %      Cells       Macros      Setup WC    Hold WC     Setup BC    Hold BC     Nets        Unrouted    DRC         Minutes     Peak MB
@@ -418,7 +414,7 @@ wtn_csr       2,283.7     25.4        18,410      0           +164.2      +55.3 
 wtn_del       1,783.3     28.2        12,608      0           +610.4      +37.6       +707.5      +29.0       14,487      0           0           85.0        5,985
 wtn_key       2,332.7     42.3        19,237      0           +385.4      +12.2       +1,015.8    +18.6       20,804      0           0           95.9        6,780
 wtn_cmp       2,788.5     43.3        19,595      0           +498.1      +10.0       +1,016.6    +16.1       21,141      0           0           104.6       7,288
-wtn_ins       4,248.9     41.3        30,706      0           +239.7      +36.9       +603.7      +25.5       31,868      0           0           76.4        10,844
+wtn_ins       4,253.8     41.3        30,683      0           +282.1      +34.6       +650.3      +24.9       31,849      0           0           81.0        10,728
 wtn_ovf       3,131.1     41.0        20,203      0           +664.9      +47.5       +1,024.7    +25.7       20,204      0           0           132.1       8,494
 wtn_acl_ovf   2,172.2     41.7        14,162      0           +861.5      +30.8       +1,024.9    +21.9       14,439      0           0           24.9        5,742
 ============= =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== =========== ===========

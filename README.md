@@ -127,7 +127,7 @@ RTL. The proof and mutant rows name the runs they come from.
 | --- | --- | --- | --- |
 | Search latency | one constant, at most 16 cycles | 12 cycles on every result | `make regress` (every top-level test) |
 | Searches accepted under saturating load while updates run | at least 15 in every 16 cycles | at least 15 in all 22,089 windows (lookup), 153,734 windows (churn) | `make regress` (top_lookup, top_churn) |
-| Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz). 320 MHz is met in both synthesis runs below and in the unit layouts under the boundary budgets, wtn_ins and the full-size synthesis on the RTL before the copy rule, and skew between the units is not covered (see the layout row and the known issues) | `make regress` (top_lookup, top_churn), `make pnr-unit-<unit>`, `make synth`, `make synth-pnr` |
+| Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz). 320 MHz is met in both synthesis runs below and in every unit layout under the boundary budgets. Skew between the units is not covered (see the layout row and the known issues) | `make regress` (top_lookup, top_churn), `make pnr-unit-<unit>`, `make synth`, `make synth-pnr` |
 | Results against the reference model | every result | 59,538 of 59,538 with 2,404 routes of the clustered length mix | `make regress` (top_lookup) |
 | Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.63 maintenance cycles and 79.1 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,582,166 16-cycle windows, 1 scrub pass, 1,626,882 results checked. 2,000 operations: 4.50 and 76.8, occupancy 74.9% to 75.1% | `make churn` (top_churn_long), `make regress` (top_churn) |
 | First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 90.30% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 91.23% (78.85%), two-way IPv6 class on three banks 87.53% (74.33%), one IPv4 table in VRFs 0 to 63 88.50% (77.49%). Every FULL was printed with its prefix and the occupancy | `make fill` (top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact) |
@@ -149,7 +149,7 @@ RTL. The proof and mutant rows name the runs they come from.
 | CI time | aims at half an hour | 77.4 minutes and 120.8 CPU minutes, held to two cores beside three layouts and `make gate-equiv` at a load near 15 on 8 cores, 95 passed, 0 failed (every step in the verification plan, section Continuous integration). A run on a quiet machine was not made (see the known issues) | the CI script `.ci/run` |
 | Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 659,280 cells and 885,167.9 um2 with 544 macros, worst setup slack +587.3 ps at WC before placement (`s_search_valid` to `s_search_ready`), no failing path (worst paths in the physical sign-off, section Results) | `make synth` |
 | Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (166,652 cells, 37,593.1 um2, 24 macros, worst setup slack +488.2 ps under the block's port budgets) passes top_smoke against the reference model (3,135 searches, 0 errors), and every control output is known 4 cycles after reset from unknown state. The netlist is proved sequentially equivalent to the RTL (28,211 flop pairs, 30,238 miter outputs, all 152 slices proved: 150 in `make gate-equiv` with GATE_TIMEOUT=1800, and the two that timed out there beside three layouts in a second run of the same command with a 5,400 s limit) | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset), `make gate-equiv` |
-| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all thirteen units routed under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks, each meeting every criterion. wtn_ovf, wtn_del, wtn_csr and wtn_ecc, whose RTL changed, were laid out on this RTL, and wtn_cmp and wtn_key again on unchanged RTL with the same figures. The six other units keep their earlier layouts of unchanged sources. wtn_ins has not been laid out on this RTL (two layouts stopped with the machine out of memory), and its figures are those of the RTL before its check of every copy. The worst setup slack is +164.2 ps (wtn_csr, WC) and the worst hold slack +4.9 ps (wtn_bank, BC). Skew between the units and the glue of `wtn_top` are not covered (see the known issues). Every unit's figures are in the physical sign-off, section Results | `make pnr-unit-<unit>` for each unit, `scripts/pnr_report.py` (what `make pnr` runs), `make budgets` |
+| Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all thirteen units routed under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks, each meeting every criterion. Seven units were laid out on the RTL of commit 90ba611, whose `rtl/` differs from this tree's in comments only, and the six others on the RTL of commit 0de83ef, their sources unchanged since. The worst setup slack is +164.2 ps (wtn_csr, WC) and the worst hold slack +4.9 ps (wtn_bank, BC). Skew between the units and the glue of `wtn_top` are not covered (see the known issues). Every unit's figures are in the physical sign-off, section Results | `make pnr-unit-<unit>` for each unit, `scripts/pnr_report.py` (what `make pnr` runs), `make budgets` |
 
 The known issues, from failing tests to departures from the requirements,
 stand in one list, the Known issues in `doc/`.
