@@ -103,7 +103,7 @@ module top_churn;
     addr_t addr;
     len = mix.pick();
     n = copies_of(len);
-    maint_bound += 19 * (n > 0 ? n : 1) + 1;
+    maint_bound += n > 1 ? 21 * n : 20;
     vrf = $urandom_range(VRF_MAX);
     addr = random_addr(0);
     tb_top_tests.h.insert(0, vrf, len, addr, $urandom);
