@@ -4,19 +4,21 @@ module top_stuck;
 
   // Command bounds, from the beat with tlast to the completion
 `ifdef WTN_REDUCED
-  localparam int INSERT_PER_COPY = 1310;
-  localparam int INSERT_CHECK_WAIT = 495;
+  localparam int INSERT_SINGLE = 1342;
+  localparam int INSERT_PER_COPY = 1326;
+  localparam int INSERT_PER_CHECK = 495;
   localparam int UPDATE_PER_COPY = 760;
 `else
-  localparam int INSERT_PER_COPY = 10142;
-  localparam int INSERT_CHECK_WAIT = 4911;
+  localparam int INSERT_SINGLE = 10174;
+  localparam int INSERT_PER_COPY = 10158;
+  localparam int INSERT_PER_CHECK = 4911;
   localparam int UPDATE_PER_COPY = 4728;
 `endif
   localparam int INSERT_FIXED = 32;
-  // A route of several copies first reads each copy, eight to a transaction
-  localparam int INSERT_CHECK_READ = 16;
-  localparam int INSERT_CHECK_GROUP = 8;
   localparam int UPDATE_FIXED = 48;
+
+  // Copies read in one transaction of an INSERT's check phase
+  localparam int CHECK_GROUP = 8;
 
   // What the stuck bit may add to one command at saturating search load:
   // its repair (a read and a write), one more read for the report that
@@ -188,10 +190,10 @@ module top_stuck;
   function automatic int cmd_bound(int op, int copies);
     int n;
     n = copies > 0 ? copies : 1;
-    if (op == OP_INSERT && n > 1)
-      return (INSERT_PER_COPY + INSERT_CHECK_READ) * n +
-          INSERT_CHECK_WAIT * ((n + INSERT_CHECK_GROUP - 1) / INSERT_CHECK_GROUP) + INSERT_FIXED;
-    if (op == OP_INSERT) return INSERT_PER_COPY * n + INSERT_FIXED;
+    if (op == OP_INSERT && n == 1) return INSERT_SINGLE;
+    if (op == OP_INSERT)
+      return INSERT_PER_COPY * n + INSERT_PER_CHECK * ((n + CHECK_GROUP - 1) / CHECK_GROUP) +
+          INSERT_FIXED;
     return UPDATE_PER_COPY * n + UPDATE_FIXED;
   endfunction
 
