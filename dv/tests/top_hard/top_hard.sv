@@ -4,19 +4,21 @@ module top_hard;
 
   // Command bounds, from the beat with tlast to the completion
 `ifdef WTN_REDUCED
-  localparam int INSERT_PER_COPY = 1310;
-  localparam int INSERT_CHECK_WAIT = 495;
+  localparam int INSERT_SINGLE = 1342;
+  localparam int INSERT_PER_COPY = 1326;
+  localparam int INSERT_PER_CHECK = 495;
   localparam int UPDATE_PER_COPY = 760;
 `else
-  localparam int INSERT_PER_COPY = 10142;
-  localparam int INSERT_CHECK_WAIT = 4911;
+  localparam int INSERT_SINGLE = 10174;
+  localparam int INSERT_PER_COPY = 10158;
+  localparam int INSERT_PER_CHECK = 4911;
   localparam int UPDATE_PER_COPY = 4728;
 `endif
   localparam int INSERT_FIXED = 32;
-  // A route of several copies first reads each copy, eight to a transaction
-  localparam int INSERT_CHECK_READ = 16;
-  localparam int INSERT_CHECK_GROUP = 8;
   localparam int UPDATE_FIXED = 48;
+
+  // Copies read in one transaction of an INSERT's check phase
+  localparam int CHECK_GROUP = 8;
 
   // Init sweep, then the clearing sweep of the first enable
   localparam int SWEEPS = (SETS > VRFS ? SETS : VRFS) + SETS;
@@ -85,10 +87,10 @@ module top_hard;
   function automatic int cmd_bound(int op, int copies);
     int n;
     n = copies > 0 ? copies : 1;
-    if (op == OP_INSERT && n > 1)
-      return (INSERT_PER_COPY + INSERT_CHECK_READ) * n +
-          INSERT_CHECK_WAIT * ((n + INSERT_CHECK_GROUP - 1) / INSERT_CHECK_GROUP) + INSERT_FIXED;
-    if (op == OP_INSERT) return INSERT_PER_COPY * n + INSERT_FIXED;
+    if (op == OP_INSERT && n == 1) return INSERT_SINGLE;
+    if (op == OP_INSERT)
+      return INSERT_PER_COPY * n + INSERT_PER_CHECK * ((n + CHECK_GROUP - 1) / CHECK_GROUP) +
+          INSERT_FIXED;
     if (op == OP_DELETE || op == OP_MODIFY) return UPDATE_PER_COPY * n + UPDATE_FIXED;
     if (op == OP_FLUSH_VRF) return flush_bound;
     return 0;
@@ -215,6 +217,8 @@ module top_hard;
   endtask
 
   // Route lengths with at most four copies
+  localparam int MAX_COPIES = 4;
+
   function automatic int random_len(bit family);
 `ifdef WTN_REDUCED
     return family ? $urandom_range(1, V6_BITS) : $urandom_range(V4_MIN, V4_MAX);
@@ -736,6 +740,27 @@ module top_hard;
         TYPE_V6L_0} && word[SLOT_PAYLOAD_BITS-1-:VRF_BITS] == VRF_BITS'(vrf);
   endfunction
 
+  // Bank rows written by WRITE_SLOT
+  int slot_rows[int];
+
+  // Bank rows that may hold the VRF: one for each bank copy of its committed
+  // routes, and every row with stuck bits or written by WRITE_SLOT, since
+  // those may keep an entry that no committed route accounts for
+  function automatic int expected_vrf_rows(int vrf);
+    int extra[int];
+    int rows;
+    rows = 0;
+    foreach (tb_top_tests.h.model.route_list[i]) begin
+      key_t key;
+      key = tb_top_tests.h.model.route_list[i];
+      if (key_vrf(key) == vrf && key_len(key) > 0)
+        rows += tb_top_tests.h.model.copies(key_family(key), key_len(key));
+    end
+    foreach (stuck[i]) if (stuck[i].bank < NUM_BANKS) extra[stuck[i].id] = 1;
+    foreach (slot_rows[id]) extra[id] = 1;
+    return rows + extra.num();
+  endfunction
+
   // Bank rows holding an entry of the VRF, by the word stored or, in a
   // stuck row, last written
   task automatic vrf_rows(int vrf, output int rows);
@@ -804,7 +829,7 @@ module top_hard;
   int phase_writes[int];
 
   task automatic flush_once(string label, int limit);
-    int start, rows;
+    int start, rows, found;
     cpl_t cpl;
     wait_bounded(limit);
     phase_entries = entries_seen.size();
@@ -812,7 +837,11 @@ module top_hard;
     tb_top_tests.h.read_counter(CNT_STUCK, phase_stuck_count);
     phase_writes.delete();
     foreach (stuck[i]) phase_writes[stuck[i].id] = tb_top_tests.h.stuck_writes[stuck[i].id];
-    vrf_rows(FLUSH_VRF, rows);
+    rows = expected_vrf_rows(FLUSH_VRF);
+    vrf_rows(FLUSH_VRF, found);
+    if (found > rows)
+      tb_top_tests.h.fail($sformatf("%s: %0d bank rows hold VRF %0d before the flush, at most %0d expected",
+                                    label, found, FLUSH_VRF, rows));
     note_flush_writes();
     foreach (stuck[i]) begin
       bit [ROW_BITS-1:0] row;
@@ -828,8 +857,8 @@ module top_hard;
     tb_top_tests.h.send(flush_cmd(FLUSH_VRF, tb_top_tests.h.next_tag()));
     wait_bounded(flush_bound + 1000);
     cpl = tb_top_tests.h.cpl_log[$];
-    $display("[%0d] %s: FLUSH_VRF %0d with %0d rows holding it and %0d stuck slots to write, completed status %0d in %0d cycles, bound %0d from the last beat",
-             tb_top_tests.h.cycle, label, FLUSH_VRF, rows, flush_writes.size(),
+    $display("[%0d] %s: FLUSH_VRF %0d with at most %0d rows holding it (%0d by the backdoor) and %0d stuck slots to write, completed status %0d in %0d cycles, bound %0d from the last beat",
+             tb_top_tests.h.cycle, label, FLUSH_VRF, rows, found, flush_writes.size(),
              cpl.beats[0][59:56], tb_top_tests.h.cycle - start, flush_bound);
     $fflush();
   endtask
@@ -1094,6 +1123,7 @@ module top_hard;
                    0, 0};
           @(negedge tb_top_tests.h.clk);
           tb_top_tests.h.release_stuck(stuck[i].id);
+          slot_rows[stuck[i].id] = 1;
           tb_top_tests.h.send(slot_cmd(OP_WRITE_SLOT, 0, stuck[i].bank, stuck[i].set, stuck[i].way,
                                        data, tb_top_tests.h.next_tag()));
           tb_top_tests.h.wait_cmds();
@@ -1210,7 +1240,7 @@ module top_hard;
     // One command at a time, since the bounds hold for a command with none
     // queued ahead of it, with the stuck blocks searched now and then
     for (int i = 0; i < ops; i++) begin
-      wait_bounded(2 * INSERT_PER_COPY * 4 + 1000);
+      wait_bounded(2 * cmd_bound(OP_INSERT, MAX_COPIES) + 1000);
       next_command(routes);
       if (i % 16 == 0) begin
         search_stuck();
@@ -1219,7 +1249,7 @@ module top_hard;
       if (i % 50 == 49) progress($sformatf("churn: %0d of %0d operations in %0d cycles", i + 1, ops,
                                            tb_top_tests.h.cycle - start));
     end
-    wait_bounded(2 * INSERT_PER_COPY * 4 + 1000);
+    wait_bounded(2 * cmd_bound(OP_INSERT, MAX_COPIES) + 1000);
     tb_top_tests.h.read_counter(CNT_SCRUB_PASS, passes_after);
     $display("[%0d] churn: %0d operations in %0d cycles, %0d scrub passes at SCRUB_RATE %0d (%0d sets a pass)",
              tb_top_tests.h.cycle, ops, tb_top_tests.h.cycle - start, passes_after - passes_before,
