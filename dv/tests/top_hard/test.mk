@@ -2,14 +2,10 @@
 # CI runs every case at the reduced size and the disabled and flush cases at
 # full size; make regress runs the full-size churn.
 #
-# The full-size churn runs 100 operations and has a run limit of its own. Its
-# closing FLUSH_VRF is most of the run while a stuck default entry stays in
-# error: nearly every search of that VRF reports it, repair takes most of the
-# maintenance cycles, and the flush took 1.1 million cycles on seed 1 (bound
-# about 20 million), 16 minutes of simulation on a loaded machine. The 400
-# operations run before took 694,000 cycles ahead of the flush on seed 1,
-# against 33,529 for these 100. On seed 2 repair is busy from the start and
-# the flush nears its bound, which no run limit covers.
+# The full-size churn runs 100 operations and has a run limit of its own.
+# While a stuck default entry stays in error, nearly every search of its VRF
+# reports it and repair takes most of the maintenance cycles, so commands and
+# the closing FLUSH_VRF run much longer than they would without the fault.
 define hard_test
 $(if $(4),TESTS += top_hard_$(1))
 top_hard_$(1)_TOP   := tb_top_tests
