@@ -346,12 +346,12 @@ full size, whole, before placement   659,280 cells, 885,167.9 um2, 544 macros,  
 pnr size, whole, before placement    166,652 cells, 37,593.1 um2, 24 macros,      ``make synth-pnr``
                                      worst setup slack +488.2 ps at WC
                                      (``s_search_valid`` to
-                                     ``s_search_ready``), TNS 0, 16 minutes at
-                                     a peak of 1.5 GB beside three layouts
+                                     ``s_search_ready``), TNS 0, 8 minutes at
+                                     a peak of 1.5 GB
 gate_rtl                             passes, 3,135 searches, 2,321 hits, 799      ``make gatesim``
                                      misses, 0 errors
 gate_smoke on the pnr-size netlist   passes, 3,135 searches, 2,321 hits, 799      ``make gatesim``
-                                     misses, 0 errors, 620 s to build the model
+                                     misses, 0 errors, 357 s to build the model
                                      and run
 gate_reset on the pnr-size netlist   passes, every control output known 4 cycles  ``make gatesim``
                                      after reset from unknown state,
