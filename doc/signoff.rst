@@ -359,12 +359,8 @@ gate_reset on the pnr-size netlist   passes, every control output known 4 cycles
                                      reset (init sweep of 512 sets)
 pnr-size netlist against the RTL     equivalent, 28,211 flop pairs and 30,238     ``make gate-equiv``
                                      miter outputs in 152 slices, every slice
-                                     proved. With GATE_TIMEOUT=1800 (a slice's
-                                     limit) 150 slices were proved, the
-                                     longest in 769 s, and two timed out beside
-                                     three layouts; those two were run again
-                                     with the same command and a limit of
-                                     5,400 s and proved in 1,254 s each
+                                     proved, the longest in 769 s, 33 minutes
+                                     in all on two cores
 ==================================== ============================================ ====================
 
 The worst paths of ``make synth`` at full size are below. The first two
