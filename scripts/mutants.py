@@ -147,7 +147,7 @@ def run_test(copy, test):
     if not result.exists():
         return "error", "runner wrote no result", cpu, wall
     status, kind, detail = result.read_text().rstrip("\n").split("\t", 2)
-    detail = detail.replace("see build/", f"see {copy.relative_to(ROOT)}/build/")
+    detail = detail.replace("see build/", f"see {os.path.relpath(copy, ROOT)}/build/")
     # The logs stay for the report; the copy's build folders would hold
     # several GB over a run
     for entry in (copy / COPY_TEST_OUT).iterdir():
