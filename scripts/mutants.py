@@ -182,7 +182,7 @@ def check_mutant(row):
                                 stdout=output, stderr=subprocess.STDOUT,
                                 stdin=subprocess.DEVNULL)
     if code != 0:
-        return row["id"], "error", f"does not build, see {log.relative_to(ROOT)}", cpu, wall
+        return row["id"], "error", f"does not build, see {os.path.relpath(log, ROOT)}", cpu, wall
     return row["id"], "builds", f"{row['old']} to {row['new']} applies", cpu, wall
 
 
