@@ -86,7 +86,7 @@ Departures from the requirements
   use case 4. The slot reads corrected with the error flag and stays in the
   fault queue until software or an update rewrites it. A second flip of that
   bit read after the window is repaired in place like any flip
-  (top_ecc_window, ecc_stuck, and 6,451 such re-flips in ``make flood``). The
+  (top_ecc_window, ecc_stuck, and 6,363 such re-flips in ``make flood`` on seed 1). The
   flood injectors still leave a just-corrected bit alone inside the window, so
   no random test measures the case within it.
 - A flip that lands in a row between a flush's write and its check read is

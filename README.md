@@ -140,7 +140,7 @@ RTL. The proof and mutant rows name the runs they come from.
 | Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures plus the one repair that the slot costs, 64 cycles (specification, Stuck slots, and test plan) | worst INSERT 236, DELETE 140, MODIFY 124 cycles with and without the stuck bit in both cases (322 commands each). Each stuck slot cost one repair, one STUCK fault-queue entry and COUNTER STUCK 1, and at least 15 searches were accepted in all 55,434 windows. Seed 2 gave the same with and without the stuck bit (worst INSERT 236), and seed 3 the same except DELETE, worst 60 cycles without the stuck bit and 76 with it, within the one repair of 64 cycles that the test allows | `make regress` (top_stuck, top_stuck_seed2, top_stuck_seed3) |
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make test` (top_hard_disabled_reduced) |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make test` (the sched unit test) |
-| Scrub pass at the reset rate of 256, full size, with 40,946 flips (6,349 of them a repaired bit flipped again after its stuck window) and 11,644 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,373 to 1,047,395 cycles after the rate was written, bound 1,046,272 to 1,052,176. The worst repair came 2,440 cycles after its reporting read, and the fault queue was empty at the end. Seeds 2 and 3 pass too (pass end 1,047,345 to 1,047,364 and 1,047,037 to 1,047,059, worst repair 2,542 and 2,415) | `make flood` (top_flood_scrub_long and its seeds 2 and 3) |
+| Scrub pass at the reset rate of 256, full size, with 40,892 flips (6,363 of them a repaired bit flipped again after its stuck window) and 11,268 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,041 to 1,047,060 cycles after the rate was written, bound 1,046,272 to 1,052,176. The worst repair came 2,438 cycles after its reporting read, and the fault queue was empty at the end. Seeds 2 and 3 pass too (pass end 1,047,313 to 1,047,335 and 1,046,788 to 1,046,822, worst repair 2,441 and 2,474) | `make flood` (top_flood_scrub_long and its seeds 2 and 3) |
 | Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes. /0 defaults of both families are inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window. FLUSH_VRF runs under searches. READ_SLOT of bank slots is checked against the backdoor and of every overflow entry against the model, and CLASS_OCC of every class against a backdoor count of valid slots, also after DELETE and MODIFY of a route whose copies WRITE_SLOT stored beside its entry | `make regress` (top_corner, top_mgmt, top_copies), `make test` (top_corner_reduced, top_mgmt_reduced, top_copies_reduced) |
 | Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.8% of lines (3,123 of 3,128) and 99.5% of branches (1,118 of 1,124) over the 92 runs of `make test` at both configurations, 228 of 228 cover points hit, on this RTL's tests built for coverage | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. The 35 rows of CI ran on this RTL (34 caught, m55 proved equivalent) and the others on earlier RTL, as the verification plan gives in section Mutants | `make mutants` in CI, `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
