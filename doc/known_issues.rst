@@ -9,8 +9,8 @@ the make target that shows it.
 Failing tests
 -------------
 
-No run of ``make test`` and no proof of ``make formal`` fails on this RTL.
-The runs that only ``make regress`` makes are under Sign-off. A failing test
+No run of ``make test`` or ``make regress`` and no proof of ``make formal``
+fails on this tree. A failing test
 or proof is listed here in a simple table with a header row, whose first
 column names it. The tallies of ``make test`` (and so of ``make regress`` and
 ``make coverage``), ``make formal`` and ``make formal-long`` count a listed
@@ -58,10 +58,6 @@ Sign-off
   units at a boundary comes off hold or setup there. Only the assembled
   block, timed with its real clock tree, can show that the units meet
   together. That has not been done.
-- ``make regress``, ``make churn``, ``make fill`` and ``make flood`` have not
-  been run on this RTL either. The README's figures of them come from the
-  RTL of commit c03afdc, before the route commands reached every copy of a
-  route. ``make test`` (and CI) runs their reduced cases on this RTL.
 - top_copies_other_class_v6 has no reduced case, because the reduced size has
   two ways and the case needs four-way entries, so only ``make regress`` runs
   it.
@@ -99,11 +95,9 @@ Departures from the requirements
   delete cleared, and searches then hit it without the error flag. The flush
   reports such a slot, but the testbench does not compare results read
   through it.
-- The last ``.ci/run`` took 77.4 minutes of wall time and 120.8 CPU
-  minutes, past the half hour that CI aims at and past our limit of 100 CPU
-  minutes. It was held to two cores beside three layouts and ``make
-  gate-equiv``, at a load near 15 on 8 cores. A run on a quiet machine has
-  not been made on this RTL (verification plan, Continuous integration).
+- The last ``.ci/run`` took 40.5 minutes of wall time on two cores beside
+  other runs, past the half hour that CI aims at. Its 75.4 CPU minutes are
+  within our limit of 100 (verification plan, Continuous integration).
 
 Proof limits
 ------------

@@ -964,9 +964,7 @@ top_flood_scrub, top_hard_churn and top_stuck. Each adds
 ``+verilator+seed+N`` after the test's own arguments, and Verilator takes the
 last seed it is given, so the runs share the builds of seed 1. A failure seen
 on one of these seeds is repeated with ``TESTS_ONLY=<test>_seedN``. All 18
-runs passed in the last ``make regress``, on the RTL before the route
-commands reached every copy of a route (commit c03afdc). ``make regress`` has
-not been run on this RTL.
+runs passed on this tree.
 
 The make targets of this plan expect these tools on the path: Verilator 5.052
 or later with verilator_coverage, slang, Icarus Verilog 13, Yosys with read_slang,
@@ -986,24 +984,22 @@ It stops with a failure before the first step when a command it needs is
 still missing after apt-get, or when the Verilator on the path is older than
 5.052. Above its closing tally it repeats any known issue that passed.
 
-The last ``.ci/run`` of this tree was held to two cores, beside three
-layouts and a run of ``make gate-equiv``, at a load near 15 on 8 cores. It
-ended with 95 passed and 0 failed (the 89 runs of ``make test`` and the six
-other steps) and took 77.4 minutes of wall time. Its steps took the CPU time
-below, as ``.ci/run`` prints it. The 120.8 CPU minutes of the whole run are
-past our own limit of 100 under that load (see the known issues).
+The last ``.ci/run`` of this tree was held to two cores beside other runs, at
+a load of 8 to 13 on 8 cores. It ended with 98 passed and 0 failed (the 92
+runs of ``make test`` and the six other steps) and took 40.5 minutes of wall
+time. Its steps took the CPU time below, as ``.ci/run`` prints it.
 
 ========== ========================================
 Step       CPU minutes
 ========== ========================================
-lint       4.2
-elab       1.4
-budgets    1.0
-test       76.0 (89 runs)
+lint       2.0
+elab       0.8
+budgets    0.6
+test       47.5 (92 runs)
 coverage   0.0
-mutants    28.2 (35 rows)
-formal     9.9 (10 proofs)
-whole run  120.8 (user and system time of the run)
+mutants    17.7 (35 rows)
+formal     6.8 (10 proofs)
+whole run  75.4 (user and system time of the steps)
 ========== ========================================
 
 

@@ -115,13 +115,12 @@ sign-off. Both are in `doc/`. The design is in `rtl/`, its tests and proofs in
 ## Measured results
 
 Every figure was measured on seed 1 by the make target and test in the last
-column, unless its row names another seed. `make test` and CI, `make
-synth-pnr`, `make gatesim`, `make gate-equiv` and the layouts named in the
-layout row ran on this RTL. The figures of `make regress`, `make churn`,
-`make fill`, `make flood` and `make synth` come from runs on the RTL before
-the route commands reached every copy of a route (commit c03afdc), in which
-all 163 tests of `make regress` passed, and have not been run again on this
-RTL. The proof and mutant rows name the runs they come from.
+column, unless its row names another seed, and on this tree unless its row
+says otherwise. The runs that `make regress` adds to `make test` ran as one
+`make test TESTS_ONLY=...` together with the tests of `make churn`, `make
+fill` and `make flood` (102 passed, 0 failed), and the runs of `make test` in
+CI's instrumented build (92 passed, 0 failed). The proof and mutant rows name
+the runs they come from, and the layout row the RTL of each layout.
 
 | Figure | Requirement | Measured | Target (tests) |
 | --- | --- | --- | --- |
@@ -129,14 +128,14 @@ RTL. The proof and mutant rows name the runs they come from.
 | Searches accepted under saturating load while updates run | at least 15 in every 16 cycles | at least 15 in all 35,798 windows (lookup), 179,766 windows (churn) | `make regress` (top_lookup, top_churn) |
 | Search rate | 297.6 Mpps, minimum-size traffic at 200 Gb/s | 300 Mpps (at least 15 searches in every 16 cycles at 320 MHz). 320 MHz is met in both synthesis runs below and in every unit layout under the boundary budgets. Skew between the units is not covered (see the layout row and the known issues) | `make regress` (top_lookup, top_churn), `make pnr-unit-<unit>`, `make synth`, `make synth-pnr` |
 | Results against the reference model | every result | 78,514 of 78,514 with 2,404 routes of the clustered length mix | `make regress` (top_lookup) |
-| Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 4.63 maintenance cycles and 79.1 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,582,166 16-cycle windows, 1 scrub pass, 1,626,882 results checked. 2,000 operations: 5.26 and 89.8, occupancy 74.9% to 75.1% | `make churn` (top_churn_long), `make regress` (top_churn) |
-| First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 90.30% (first spill to the overflow store at 78.59%), four-way IPv6 class on four banks 91.23% (78.85%), two-way IPv6 class on three banks 87.53% (74.33%), one IPv4 table in VRFs 0 to 63 88.50% (77.49%). Every FULL was printed with its prefix and the occupancy | `make fill` (top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact) |
+| Churn at 75% occupancy | over 20,000 operations, at most 20 maintenance cycles and 320 cycles (one million operations a second at 320 MHz) per operation, and every search returns the longest match among routes committed before it | 20,000 operations: 5.32 maintenance cycles and 90.7 cycles per operation, occupancy 74.9% to 75.1%, at least 15 searches accepted in all 1,814,326 16-cycle windows, 2 scrub passes, 1,874,459 results checked. 2,000 operations: 5.26 and 89.8, occupancy 74.9% to 75.1% | `make churn` (top_churn_long), `make regress` (top_churn) |
+| First FULL in a dense fill, after the overflow store is full | at least 85% of the class's slots, each failure printed with its prefix | IPv4 class on two banks 88.89% (first spill to the overflow store at 76.28%), four-way IPv6 class on four banks 91.23% (78.85%), two-way IPv6 class on three banks 87.53% (74.33%), one IPv4 table in VRFs 0 to 63 90.56% (82.28%). Every FULL was printed with its prefix and the occupancy | `make fill` (top_fill_v4_exact, top_fill_v6l_exact, top_fill_v6s_exact, top_fill_vrf_exact) |
 | Maintenance cycles for one copy of an insert, walk included | at most 19 (specification) | 19 for copy 0 of a two-copy route walking 8 deep, 288 cycles under one slot in 16 | `make regress` (engines_full) |
 | Single-bit flip corrected in place | within 4,096 cycles, under a flood counted from the reporting read as the specification does (the known issues give the case of a dropped report) | worst 328 cycles, and 2,162 with every repair queue full at saturating load. 2,538 under a flood with commands and saturating searches and 3,138 with the scrubber at rate 64, both floods flipping a repaired bit again once its stuck window has passed (319 and 619 times). The same bit of a hot slot flipped twice 4,099 cycles apart was repaired 27 and 33 cycles after its first read, with no STUCK entry | `make regress` (top_ecc, the ecc unit test, top_flood, top_flood_scrub, top_ecc_window) |
 | Double-bit error in a bank slot or a default entry | enters the fault queue with bank, set and way | one FAULT_HEAD entry of the uncorrectable kind with the bank, set and way of the slot, for a slot of a hot route with commands running and for an IPv6 default entry (bank NUM_BANKS + 1, the VRF as set). Repair leaves the slot as it is, and WRITE_SLOT or a new default rewrites it | `make regress` (top_ecc) |
 | Command time under that flood, from the last beat to the completion | INSERT 10,174 for one copy and 10,158n + 4,911 ceil(n/8) + 32 for n copies, DELETE and MODIFY 4,728n + 48 cycles (specification) | INSERT 6,220 (four copies), DELETE 4,141 (one copy), MODIFY 4,140 (one copy), over 538 commands | `make regress` (top_flood) |
 | FLUSH_VRF with stuck bits in rows it writes, idle and under saturating searches | 4,728 (4,101 + n) + 48 cycles at full size, 760 (13 + n) + 48 reduced (specification) | full size: 46,318 cycles over 104 rows idle, 134,574 over 103 rows loaded, every stuck way in the fault queue; reduced: 208 idle, 462 loaded | `make regress` (top_hard_flush, top_hard_flush_reduced) |
-| Commands with stuck bits in route rows and defaults (and, reduced, the scrubber) under saturating searches, closed by a FLUSH_VRF | every command within its stated bound, the flush within 4,728 (4,101 + n) + 48 cycles at full size | reduced, 3,000 operations: longest INSERT 1,260, DELETE 813, MODIFY 780 cycles (bounds 1,342 for an INSERT of one copy, 1,326n + 495 ceil(n/8) + 32 of n copies, 760n + 48 for DELETE and MODIFY), closing flush 734 against 19,808. Full size, 100 operations: closing flush 146,478 of 20,287,896 cycles on seed 1, 146,590 and 145,874 on seeds 2 and 3; longest INSERT 236, DELETE 141, MODIFY 140 cycles; at least 15 searches in all 154,031 16-cycle windows; 145,270 results checked | `make test` (top_hard_churn_reduced), `make regress` (top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3) |
+| Commands with stuck bits in route rows and defaults (and, reduced, the scrubber) under saturating searches, closed by a FLUSH_VRF | every command within its stated bound, the flush within 4,728 (4,101 + n) + 48 cycles at full size | reduced, 3,000 operations: longest INSERT 1,260, DELETE 813, MODIFY 780 cycles (bounds 1,342 for an INSERT of one copy, 1,326n + 495 ceil(n/8) + 32 of n copies, 760n + 48 for DELETE and MODIFY), closing flush 734 against 19,808. Full size, 100 operations: closing flush 146,478 of 20,401,368 cycles on seed 1, 146,590 and 145,874 on seeds 2 and 3; longest INSERT 236, DELETE 141, MODIFY 140 cycles; at least 15 searches in all 154,031 16-cycle windows; 145,270 results checked | `make test` (top_hard_churn_reduced), `make regress` (top_hard_churn, top_hard_churn_seed2, top_hard_churn_seed3) |
 | Commands beside a stuck bit in a hot row, and in a default entry read by every search of its VRF, under saturating searches | the no-fault figures plus the one repair that the slot costs, 64 cycles (specification, Stuck slots, and test plan) | worst INSERT 236, DELETE 140, MODIFY 124 cycles with and without the stuck bit in both cases (322 commands each). Each stuck slot cost one repair, one STUCK fault-queue entry and COUNTER STUCK 1, and at least 15 searches were accepted in all 55,434 windows. Seed 2 gave the same with and without the stuck bit (worst INSERT 236), and seed 3 the same except DELETE, worst 60 cycles without the stuck bit and 76 with it, within the one repair of 64 cycles that the test allows | `make regress` (top_stuck, top_stuck_seed2, top_stuck_seed3) |
 | Searches while disabled over faulty default entries | hit 0, error 0 | 800 searches, none flagged | `make test` (top_hard_disabled_reduced) |
 | Longest grant wait of each maintenance agent | 863, 5,199, 4,911 and 4,687 cycles (specification) | 862, 5,198, 4,910 and 4,686 with every agent at its longest transactions | `make test` (the sched unit test) |
@@ -146,7 +145,7 @@ RTL. The proof and mutant rows name the runs they come from.
 | Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. The 35 rows of CI ran on this RTL (34 caught, m55 proved equivalent) and the others on earlier RTL, as the verification plan gives in section Mutants | `make mutants` in CI, `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
 | ACL results against the reference model, both sizes | every LPM and ACL result checked, latency constant | top_acl (500 rules in 48 tables, 400 ACL operations, mixed with routes, saturating searches) and its directed, checker, overflow, flip and reset cases pass at full and reduced size, with both results at 12 cycles | `make regress` (top_acl, top_acl_directed, top_acl_checker, top_acl_ovf, top_acl_flip, top_acl_reset), `make test` (their reduced runs) |
 | Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 proofs of CI pass. `make formal-long` also proves the delete engine's limit at four banks and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes), on the RTL of release 1.0. Depths and abstractions are in the verification plan, section Proofs | `make formal`, `make formal-long` |
-| CI time | aims at half an hour | 77.4 minutes and 120.8 CPU minutes, held to two cores beside three layouts and `make gate-equiv` at a load near 15 on 8 cores, 95 passed, 0 failed (every step in the verification plan, section Continuous integration). A run on a quiet machine was not made (see the known issues) | the CI script `.ci/run` |
+| CI time | aims at half an hour | 40.5 minutes and 75.4 CPU minutes, 98 passed, 0 failed, held to two cores beside other runs at a load of 8 to 13 on 8 cores (every step in the verification plan, section Continuous integration) | the CI script `.ci/run` |
 | Full-size synthesis and timing | the whole design synthesized and timed at 320 MHz, failing paths fixed in the RTL | 659,280 cells and 885,167.9 um2 with 544 macros, worst setup slack +587.3 ps at WC before placement (`s_search_valid` to `s_search_ready`), no failing path (worst paths in the physical sign-off, section Results) | `make synth` |
 | Gate-level check | the synthesized netlist passes one top-level test and, started from X in Icarus, leaves reset with every control output known | the pnr-size netlist of this RTL (166,652 cells, 37,593.1 um2, 24 macros, worst setup slack +488.2 ps under the block's port budgets) passes top_smoke against the reference model (3,135 searches, 0 errors), and every control output is known 4 cycles after reset from unknown state. The netlist is proved sequentially equivalent to the RTL (28,211 flop pairs, 30,238 miter outputs, all 152 slices proved in one run, the longest in 769 s) | `make synth-pnr`, `make gatesim` (gate_rtl, gate_smoke, gate_reset), `make gate-equiv` |
 | Layout at the pnr size, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, at 320 MHz | all thirteen units routed under the boundary budgets of `syn/constraint.sdc`, which `make budgets` checks, each meeting every criterion. Seven units were laid out on the RTL of commit 90ba611, whose `rtl/` differs from this tree's in comments only, and the six others on the RTL of commit 0de83ef, their sources unchanged since. The worst setup slack is +164.2 ps (wtn_csr, WC) and the worst hold slack +4.9 ps (wtn_bank, BC). Skew between the units and the glue of `wtn_top` are not covered (see the known issues). Every unit's figures are in the physical sign-off, section Results | `make pnr-unit-<unit>` for each unit, `scripts/pnr_report.py` (what `make pnr` runs), `make budgets` |
