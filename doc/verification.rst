@@ -911,7 +911,7 @@ files hold only continuous assignments, generate blocks and instances, on
 which Verilator places no line or branch point, so each is excluded whole.
 
 The figures below were taken by ``make test COVERAGE=1`` and ``make coverage
-COVERAGE_REUSE=1`` in the last ``.ci/run``, on seed 1 over the 89 runs of
+COVERAGE_REUSE=1`` in the last ``.ci/run``, on seed 1 over the 92 runs of
 ``make test`` at both configurations (the two runs of the ACL model's
 self-test reach no RTL). Every unit not in the table reached 100% of its lines
 and branches. The SECDED encoder, the skew and the ACL set function have no
