@@ -61,8 +61,8 @@ Sign-off
 - top_copies_other_class_v6 has no reduced case, because the reduced size has
   two ways and the case needs four-way entries, so only ``make regress`` runs
   it.
-- The mutant rows outside CI last ran on earlier RTL, and m40 and m59 have
-  not run on their present lines (verification plan, Mutants).
+- Mutant row m03 last ran on the RTL of release 1.0. Every other row ran on
+  this tree (verification plan, Mutants).
 
 Departures from the requirements
 --------------------------------

@@ -684,27 +684,11 @@ equivalent   m17, m54, m55, with the reasons and wrapper options in
 waived       m09, m18 (``mutants/waivers.tsv``)
 ============ ==================================================================
 
-The rows were last run on three versions of the RTL.
-
-================================ ================================== ==========================================
-Last run                         Rows                               RTL
-================================ ================================== ==========================================
-``make mutants`` in ``.ci/run``  the 35 rows of                     this RTL
-                                 ``mutants/ci_rows.txt``
-``make mutants MUTANT_IDS=...``  m14, m15, m44, m45, m46, m63, m65  release 1.0 with the stuck window, before
-                                 and the 16 ACL rows that CI does   the ACL search path joined the units
-                                 not run
-``make mutants MUTANT_IDS=all``  the other 28 rows                  release 1.0
-================================ ================================== ==========================================
-
-Every row outside CI hits a line unchanged since its last run, by ``git
-blame``, apart from m40 and m59, whose lines the ACL change edited. Those two
-have not been run on their present lines. The units around the other lines
-have changed since their runs, and their outcomes are those of the RTL named
-above. The changes are the ACL search path, the reset of the compare's error
-counts, the rewrite of every matching entry of a row, and the copy rule,
-which added the insert's check of every copy, OVF_UPDATE and the reach of
-DELETE and MODIFY into every bank of the family.
+``make mutants MUTANT_IDS=all`` on this tree ran every row but m03, whose
+full-size top_mgmt build had not ended when the run was stopped. Of the 85
+rows, 80 were caught, m17, m54 and m55 were proved equivalent and the waived
+m09 and m18 survived, with no error. m03 was last caught on the RTL of
+release 1.0. CI runs the 35 rows of ``mutants/ci_rows.txt`` on every change.
 
 ``scripts/mutant_equiv.py`` proves a surviving row equivalent with eqy. The
 gold side is the unit from ``rtl/`` and the gate side the mutated copy, each

@@ -142,7 +142,7 @@ the runs they come from, and the layout row the RTL of each layout.
 | Scrub pass at the reset rate of 256, full size, with 40,892 flips (6,363 of them a repaired bit flipped again after its stuck window) and 11,268 commands | 1,048,576 cycles a pass, a read at most 15 ticks late | pass ended 1,047,041 to 1,047,060 cycles after the rate was written, bound 1,046,272 to 1,052,176. The worst repair came 2,438 cycles after its reporting read, and the fault queue was empty at the end. Seeds 2 and 3 pass too (pass end 1,047,313 to 1,047,335 and 1,046,788 to 1,046,822, worst repair 2,441 and 2,474) | `make flood` (top_flood_scrub_long and its seeds 2 and 3) |
 | Management | per-VRF /0 defaults, VRF flush and slot read-back work, and per-class occupancy counters equal the number of valid slots | passes. /0 defaults of both families are inserted, refused as EXISTS, modified and deleted, and written and read back through the default-table window. FLUSH_VRF runs under searches. READ_SLOT of bank slots is checked against the backdoor and of every overflow entry against the model, and CLASS_OCC of every class against a backdoor count of valid slots, also after DELETE and MODIFY of a route whose copies WRITE_SLOT stored beside its entry | `make regress` (top_corner, top_mgmt, top_copies), `make test` (top_corner_reduced, top_mgmt_reduced, top_copies_reduced) |
 | Coverage | at least 90% of lines and of branches, and every cover point of the test plan | 99.8% of lines (3,123 of 3,128) and 99.5% of branches (1,118 of 1,124) over the 92 runs of `make test` at both configurations, 228 of 228 cover points hit, on this RTL's tests built for coverage | `make test COVERAGE=1`, `make coverage COVERAGE_REUSE=1` |
-| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. The 35 rows of CI ran on this RTL (34 caught, m55 proved equivalent) and the others on earlier RTL, as the verification plan gives in section Mutants | `make mutants` in CI, `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
+| Deliberate test bugs (mutants) | 30 drawn, each caught, proved equivalent, or at most 2 waived | 86 rows (draws of 30, 30, 2 and 20, the last over the ACL units, and 4 rows that followed the walk and the sequencer): 81 caught, 3 proved equivalent (m17, m54, m55), 2 waived (m09, m18), no errors. All rows but m03 ran on this tree (m03, whose full-size build was stopped, on release 1.0), as the verification plan gives in section Mutants | `make mutants` in CI, `make mutants MUTANT_IDS=...`, `make mutants MUTANT_IDS=all` |
 | ACL results against the reference model, both sizes | every LPM and ACL result checked, latency constant | top_acl (500 rules in 48 tables, 400 ACL operations, mixed with routes, saturating searches) and its directed, checker, overflow, flip and reset cases pass at full and reduced size, with both results at 12 cycles | `make regress` (top_acl, top_acl_directed, top_acl_checker, top_acl_ovf, top_acl_flip, top_acl_reset), `make test` (their reduced runs) |
 | Proofs of the requirements at the reduced size | the five proofs at two banks of eight sets, two ways and 8-bit addresses, with the depth of every bounded proof stated | the 10 proofs of CI pass. `make formal-long` also proves the delete engine's limit at four banks and the DELETE half of the no-leak proof within depth 26 (slot_leak_resident, 29 minutes), on the RTL of release 1.0. Depths and abstractions are in the verification plan, section Proofs | `make formal`, `make formal-long` |
 | CI time | aims at half an hour | 40.5 minutes and 75.4 CPU minutes, 98 passed, 0 failed, held to two cores beside other runs at a load of 8 to 13 on 8 cores (every step in the verification plan, section Continuous integration) | the CI script `.ci/run` |
